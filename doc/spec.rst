@@ -1,0 +1,769 @@
+=====================================
+elver-seq programmable test sequencer
+=====================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1. Overview
+===========
+
+elver-seq is a small programmable test sequencer. A host loads a program of
+up to 64 words over an SPI slave port and starts it; the sequencer then drives
+an instrument analog front end with cycle-exact timing: eight science ADC
+channels and one housekeeping input sharing a 14-bit bus through active-low
+output enables, the ADC sample clock, a serial calibration DAC, and a 32-bit
+coarse / 16-bit fine time base. Samples and time stamps are captured into a
+64-record FIFO that the host streams back over the same SPI port.
+
+The front-end pin set is the one of the LFR EQM top level (LPP VHDL IP
+library): ``ADC_OEB_bar_CH``, ``ADC_OEB_bar_HK``, ``HK_SEL``, ``ADC_smpclk``,
+``ADC_data``, ``DAC_SDO``, ``DAC_SCK``, ``DAC_SYNC``, ``DAC_CAL_EN``, and its
+49.152 MHz instrument clock.
+
+There is one clock, ``clk_i`` at 49.152 MHz (period 20.345 ns). All numbers in
+this document are in cycles of ``clk_i`` unless they carry a unit.
+
+Block diagram
+-------------
+
+::
+
+              SPI host                                         trig_i
+          sck cs_n mosi | ^ miso                                 |
+   +--------------------v-+---------------------------------------v------+
+   | elver_top       [sync x2]                                [sync x2]  |
+   |  +-----------+  cmd port   +-----------+  run/abort  +------------+ |
+   |  | spi_slave |<===========>| host_ctrl |============>| seq_exec   | |
+   |  +-----------+             | status    |<============|            | |
+   |                            | streaming |  prog port  +-----^------+ |
+   |                            |           |=====+             | instr  |
+   |                            +--^-----^--+     |       +------+-----+ |
+   |                     cap read  |     | time   +------>| seq_fetch  | |
+   |  +-----------+================+     |                | prog RAM   | |
+   |  | cap_fifo  |<=== cap push ====+   |                +------------+ |
+   |  |   RAM     |                  |   |  +-----------+                |
+   |  +-----------+                  +---|--| seq_exec  |--> CAL_EN      |
+   |                     +-----------+   +--| timebase  |                |
+   |                     | timebase  |=====>|           |                |
+   |                     +-----------+      +--+-----+--+                |
+   |                                   adc cmd |     | dac cmd           |
+   |                        +-----------+      |     |   +-----------+   |
+   |  ADC_data[13:0] ------>| adc_port  |<-----+     +-->| dac_ser   |   |
+   |  OEB_CH[7:0] OEB_HK <--|           |              |           |   |
+   |  HK_SEL[1:0] smpclk <--+-----------+              +-----------+   |
+   |                                     DAC_SDO DAC_SCK DAC_SYNC      |
+   +---------------------------------------------------------------------+
+
+Units
+-----
+
+=================== ======================================================
+unit                function
+=================== ======================================================
+``elver_pkg``       parameters, opcodes, error codes, record tags, status
+                    layout, types
+``elver_sync``      two-flop synchronizer wrapper (the only one)
+``elver_ram_1r1w``  RAM wrapper: one write port, one synchronous read port
+``elver_spi_slave`` SPI mode 0 bit engine, byte assembly, MISO shifting,
+                    frame start and end, framing error
+``elver_host_ctrl`` host command decoder, status and host sticky flags,
+                    program word writes and reads, RUN, ABORT, time load and
+                    read, capture streaming
+``elver_seq_fetch`` PC, program RAM, written-word and ENDLOOP maps,
+                    predecode, the two-level loop stack, idle prefetch
+``elver_seq_exec``  issue and execution of every instruction, run state,
+                    run-scoped flags, CMPW, CAL_EN, record building and the
+                    only FIFO push
+``elver_adc_port``  output enables with break-before-make, HK_SEL, sample
+                    clock, bus capture
+``elver_dac_ser``   SYNC-framed DAC serializer
+``elver_timebase``  prescaler, fine and coarse counters, atomic load
+``elver_cap_fifo``  64-record capture FIFO, drop-newest, speculative take,
+                    commit and rewind
+``elver_top``       flat ports, instances and interface wiring only
+=================== ======================================================
+
+Interfaces between units (SystemVerilog interfaces with modports, in
+``rtl/elver_ifs.sv``):
+
+================= ===================== ===================================
+interface         between               carries
+================= ===================== ===================================
+``elver_cmd_if``  spi_slave, host_ctrl  byte-stream command port: frame
+                                        start, tx load and byte, rx byte,
+                                        frame end, framing error
+``elver_prog_if`` host_ctrl, seq_fetch  program word write, word read
+``elver_ctrl_if`` host_ctrl, seq_exec   RUN, ABORT, clear; state, error,
+                                        run-scoped flags and counters
+``elver_instr_if`` seq_fetch, seq_exec  predecoded instruction, issue,
+                                        run start, flush
+``elver_adc_if``  seq_exec, adc_port    select and sample requests, safe,
+                                        captured sample
+``elver_dac_if``  seq_exec, dac_ser     frame start and word, safe
+``elver_time_if`` timebase, users       fine, coarse, prescaler; load
+``elver_push_if`` seq_exec, cap_fifo    record push, pair first, accepted
+``elver_capr_if`` cap_fifo, host_ctrl   head, take, commit, rewind, clear,
+                                        level, overflow, dropped count
+================= ===================== ===================================
+
+The command port is transport independent: a later JTAG front end drives the
+same ``elver_cmd_if``. The capture read port is the one a later AHB burst
+drain engine uses.
+
+2. Conventions
+==============
+
+*Edge n* is the n-th rising edge of ``clk_i``. *Cycle n* is the clock period
+that follows edge n: a flop written on edge n shows its new value during
+cycle n. A combinational decision "in cycle n" takes effect on edge n+1.
+
+The sequencer has three pipeline stages, F (address to the program RAM), D
+(word out of the RAM, predecoded) and X (execute). An instruction *issues* on
+the edge on which it enters X, its *issue edge* E. Its first-cycle pin
+effects appear on E: the decision is made in cycle E-1 and the peripheral
+output flops take it on E. An instruction that takes N cycles occupies X in
+cycles E .. E+N-1 and the next instruction issues on edge E+N.
+
+Latencies from an asynchronous input are counted as core clock edges after
+the input changes, up to and including the edge that changes the pin.
+
+3. Pins
+=======
+
+All outputs come straight from a flop. The reset value is the safe state.
+
+================== === ===== ========== ============== ======================
+port               dir width reset      reference name notes
+================== === ===== ========== ============== ======================
+``clk_i``          in  1     --         clk49_152MHz   49.152 MHz
+``rst_ni``         in  1     --         --             synchronous, active
+                                                       low, synchronous to
+                                                       clk_i
+``spi_sck_i``      in  1     --         --             async, 2-flop sync
+``spi_cs_ni``      in  1     --         --             async, 2-flop sync
+``spi_mosi_i``     in  1     --         --             async, 2-flop sync
+``spi_miso_o``     out 1     0          --             changes on edges
+``spi_miso_oe_o``  out 1     0          --             high while CS_n is
+                                                       low (synchronized)
+``trig_i``         in  1     --         --             async, 2-flop sync
+``adc_data_i``     in  14    --         ADC_data       registered once at
+                                                       the capture edge
+``adc_oeb_ch_no``  out 8     all 1      ADC_OEB_bar_CH active low, one-hot
+``adc_oeb_hk_no``  out 1     1          ADC_OEB_bar_HK active low
+``adc_hk_sel_o``   out 2     0          HK_SEL         housekeeping mux
+``adc_smpclk_o``   out 1     0          ADC_smpclk     sample clock
+``dac_sdo_o``      out 1     0          DAC_SDO        serial data
+``dac_sck_o``      out 1     0          DAC_SCK        idle low
+``dac_sync_no``    out 1     1          DAC_SYNC       frame, active low
+``dac_cal_en_o``   out 1     0          DAC_CAL_EN     calibration enable
+``running_o``      out 1     0          --             sequencer running
+``error_o``        out 1     0          --             state is ERROR
+``fail_o``         out 1     0          --             sticky FAIL flag
+``cap_avail_o``    out 1     0          --             FIFO level non-zero
+================== === ===== ========== ============== ======================
+
+Input timing: every input but ``adc_data_i`` may change at any time;
+``adc_data_i`` must be stable from the sample-clock rising edge plus the
+ADC's conversion and output-enable time until the capture edge (section 9).
+
+4. Parameters
+=============
+
+Parameters are localparams of ``elver_pkg`` and module parameters of the
+units that use them, defaulting to the package values. Only the defaults are
+verified.
+
+================= ======= ================ =================================
+parameter         default legal range      meaning
+================= ======= ================ =================================
+``PROG_DEPTH``    64      64 (fixed)       program words; the ISA's 6-bit
+                                           addresses and loop offsets
+``PROG_WIDTH``    24      24 (fixed)       program word width
+``WAIT_W``        20      20 (fixed)       WAIT and WAIT_TRIG field width
+``LOOP_CNT_W``    16      16 (fixed)       loop count width
+``CONV_CYCLES``   16      4 .. 64, even    sample-clock edge to capture edge
+``CAP_DEPTH``     64      power of 2, 4+   capture records
+``DAC_FRAME_LEN`` 16      8 .. 20          DAC frame bits
+``DAC_DIV``       2       2 .. 16, even    DAC SCK = clk / DAC_DIV
+``FINE_DIV``      750     2 .. 1024        cycles per fine tick
+================= ======= ================ =================================
+
+49.152 MHz / 750 = 65,536 fine ticks a second: the fine counter wraps once a
+second and carries into the coarse (seconds) counter.
+
+5. Instruction set
+==================
+
+Encoding
+--------
+
+Words are 24 bits. The major opcode is bits [23:20]; LOOP uses the 2-bit
+prefix ``11`` in [23:22] and so takes one quarter of the code space.
+Reserved bits (``rsv``) must be zero, else the word is illegal.
+
+====== ========== ============================================ ===============
+major  mnemonic   fields                                       X cycles
+====== ========== ============================================ ===============
+0x0    (illegal)  the all-zero word is illegal                 --
+0x1    WAIT n     [19:0] n                                     n + 1
+0x2    WAIT_TRIG  [19:0] timeout t, 0 = forever                1 .. t
+0x3    WAIT_TIME  [19:16] rsv, [15:0] fine target              1 ..
+0x4    SEL        [19:4] rsv, [3:0] source                     1
+0x5    SAMPLE     [19:1] rsv, [0] nocap                        CONV_CYCLES+1
+0x6    DACW       [19:0] data; bits [19:DAC_FRAME_LEN] rsv     (LEN+2)*DIV
+0x7    CMPW       [19:14] rsv, [13:0] low bound                1
+0x8    CMPW_HI    [19:14] rsv, [13:0] high bound (operand)     1
+0x9    CTRL       [19:3] rsv, [2:0] op                         1 or 2
+0xA    ENDLOOP    [19:0] rsv                                   0 (folded)
+0xB    (illegal)  reserved major code                          --
+0xC-F  LOOP       [21:16] end offset k, [15:0] count n         1
+====== ========== ============================================ ===============
+
+CTRL operations ([2:0]): 0 = HALT (1 cycle), 1 = TSTAMP (2 cycles),
+2 = CAL off (1), 3 = CAL on (1); 4..7 are illegal.
+
+SEL sources ([3:0]): 0..7 = CH0..CH7, 8..11 = HK0..HK3, 15 = none;
+12..14 are illegal.
+
+NOP is WAIT 0 (``0x100000``). HALT is ``0x900000``.
+
+Cycle counts at the default parameters: SAMPLE 17, DACW 36, TSTAMP 2,
+CMPW 2 (one per word), every other fixed instruction 1, WAIT n n+1.
+
+Illegal words
+-------------
+
+A word is illegal when its major code is 0x0 or 0xB, a reserved bit is set,
+a SEL source is 12..14, or a CTRL op is 4..7.
+
+Instruction timing
+------------------
+
+E is the issue edge. Pin effects relative to E:
+
+**SEL src** (1 cycle). If src differs from the current source: on E every
+OE goes high and, if src is HK0..HK3, HK_SEL takes its index; on E+1 the
+OE of the new source goes low (none: all stay high). If src equals the
+current source nothing changes. The current source becomes src on E. A SEL
+that issues on E+1 overrides the pending OE low (break-before-make holds for
+back-to-back SELs). HK_SEL changes only on a SEL to an HK source.
+
+::
+
+   edge        E-1   E     E+1   E+2
+   clk        _/~\__/~\__/~\__/~\__
+   OEB old    ______/~~~~~~~~~~~~~~   (old source released on E)
+   OEB new    ~~~~~~~~~~~~\________   (new source enabled on E+1)
+   HK_SEL     =====X=============     (HK source only, on E)
+
+**SAMPLE [nocap]** (CONV_CYCLES + 1 cycles). Needs a selected source, else
+error NO_SOURCE (the SAMPLE does not issue). The sample clock rises on E and
+falls on E + CONV_CYCLES/2. ``adc_data_i`` is registered on E + CONV_CYCLES
+(the value present in cycle E + CONV_CYCLES - 1). In the last cycle,
+E + CONV_CYCLES, the record is pushed (unless nocap) and the last-sample
+register used by CMPW takes the sample (with or without nocap).
+
+::
+
+   edge       E     E+8   E+16  E+17
+   smpclk   __/~~~~~~\____________
+   capture              ^ (bus registered on E+16)
+   push                 [cycle E+16]  next issue on E+17
+
+The record's tag is the source, its payload the fine time of cycle E and the
+sample (section 8).
+
+**DACW d** ((DAC_FRAME_LEN + 2) * DAC_DIV cycles). With H = DAC_DIV/2 and
+L = DAC_FRAME_LEN, bit i (i = 0 is the MSB, d[L-1]):
+
+* SYNC falls on E and SDO takes bit 0 on E; SCK is low.
+* SCK rises on E + (2i+1)H and falls on E + (2i+2)H, for i = 0 .. L-1.
+* SDO takes bit i on E + (2i+1)H for i = 1 .. L-1 (on SCK's rising edge).
+* The DAC samples SDO on SCK's falling edge (SPI mode 1: CPOL 0, CPHA 1).
+* SYNC rises and SDO goes low on E + (2L+1)H. The instruction ends in cycle
+  E + (2L+4)H - 1, so SYNC stays high at least 3H cycles between frames.
+
+::
+
+   DAC_DIV=2, L=16:  E    E+1  E+2  E+3  E+4       E+32 E+33      E+36
+   SYNC      ~~~~~~~~\___________________________________/~~~~~~~~~~~\__
+   SCK       ___________/~~~\___/~~~\___ ... __/~~~\____________________
+   SDO       ========X b15     X b14     X ...  b0     X 0
+   sample                  ^         ^               ^ (falling edges)
+
+**CAL on / CAL off** (1 cycle). CAL_EN takes the value on E.
+
+**WAIT n** (n + 1 cycles). No pin effect.
+
+**WAIT_TRIG t**. The trigger is ``trig_i`` through a two-flop synchronizer;
+a rising edge is *detected* in cycle c when the synchronized trigger is high
+in cycle c and was low in cycle c-1. WAIT_TRIG ends in the first cycle
+c >= E with a detected rising edge and the next instruction issues on c+1.
+With t > 0 and no rising edge detected in cycles E .. E+t-1 it ends in cycle
+E+t-1 and sets the sticky TRIG_TIMEOUT flag on E+t. t = 0 waits forever
+(until ABORT).
+
+**WAIT_TIME f**. Let fine(c) be the fine time in cycle c. A target is
+*reached* in cycle c when (fine(c) - f) mod 2^16 < 2^15. In cycle E: if
+fine(E) = f, or fine(E) is reached and not equal (LATE: the sticky LATE
+flag is set on E+1), the instruction ends in cycle E. Otherwise it ends in
+the first later cycle c in which f is reached, and the next instruction
+issues on c+1: one edge after the edge on which the fine counter takes the
+value f. A target across the 0xFFFF to 0x0000 wrap is in the future and
+completes after the coarse increment. A time load while waiting is covered
+by the same rule (the wait ends in the first cycle the loaded time has
+reached the target; it is not LATE).
+
+**LOOP n, k** (1 cycle). No pin effect; see section 6.
+
+**ENDLOOP** (0 cycles). Never enters X.
+
+**TSTAMP** (2 cycles). Coarse, fine and prescaler of cycle E are latched
+together. A coarse record is pushed in cycle E and a fine record in cycle
+E+1, as one atomic pair (section 8).
+
+**CMPW lo / CMPW_HI hi** (2 cycles, one per word). The first word issues on E
+and latches lo; the operand word issues on E+1 and in cycle E+1 compares the
+last-sample register s: fail when s < lo or s > hi (lo > hi always fails).
+On a fail, on edge E+2: the sticky FAIL flag and ``fail_o`` are set, the
+fail count increments (saturating at 0xFFFF), and if no fail was recorded
+since the flags were last cleared the first-fail PC takes the address of the
+CMPW word. The last-sample register is cleared to 0 by RUN.
+
+**HALT**. On its issue edge E the pins go to the safe state, ``running_o``
+falls and the state becomes DONE.
+
+6. Zero-overhead loops
+======================
+
+``LOOP n, k`` at address p opens a loop whose body is p+1 .. p+k-1 and whose
+ENDLOOP is the word at p+k. The body runs n times. The fetch unit resolves
+loops from counts alone, so it never speculates.
+
+* At predecode of LOOP the fetch unit pushes (start p+1, end p+k, count n)
+  onto a two-entry loop stack (n >= 1 and k >= 2).
+* The next-address logic compares the next fetch address with the innermost
+  active loop end. At the end, the fetch redirects to the loop start while
+  iterations remain, else pops the loop and continues at end+1, which is
+  compared with the outer loop end in the same cycle: two ENDLOOPs in a row
+  cost nothing.
+* ENDLOOP words are never fetched at a loop end; they cost zero cycles at
+  either level.
+* LOOP with n = 0 skips its body in LOOP's own cycle: the next instruction is
+  the one after its ENDLOOP (again compared with an outer end).
+* An empty body (k = 1) costs nothing: LOOP takes its one cycle and the next
+  instruction is at p+2, whatever n.
+* LOOP itself takes one X cycle; no instruction ever waits on fetch.
+
+Loop errors (each rides with the LOOP word or the offending word):
+
+================================================ ================
+condition                                        error
+================================================ ================
+a LOOP predecoded while two loops are active     LOOP_DEPTH
+the word at p+k is not ENDLOOP, or p+k > 63      STRUCT
+an inner loop end not before the outer loop end  STRUCT
+an ENDLOOP word fetched (not at an active end)   STRUCT
+================================================ ================
+
+The fetch unit keeps a map of which words are ENDLOOP (written with the
+program) so that a LOOP's end is checked at LOOP predecode, even when n = 0.
+
+Example: a 2 x 3 nest with two ENDLOOPs in a row takes exactly
+1 + 2 * (1 + 3 * 1) = 9 cycles for ``LOOP 2; LOOP 3; NOP; ENDLOOP;
+ENDLOOP``.
+
+7. Predecode errors, run and stop
+=================================
+
+Errors found in predecode ride with the word and take effect only when that
+word would issue: a HALT followed by garbage halts cleanly. A word that
+carries an error has no effect on the loop stack or the next fetch address.
+
+========= ==== ==============================================================
+error     code raised when the word that would issue ...
+========= ==== ==============================================================
+NONE      0x0  --
+ILLEGAL   0x1  is an illegal word (section 5)
+LOOP_DEPTH 0x2 is a LOOP at a third nesting level
+STRUCT    0x3  breaks the loop structure (section 6), is a CMPW_HI that does
+               not follow a CMPW, or follows a CMPW and is not a CMPW_HI
+UNWRITTEN 0x4  was never written since reset
+PC_OVERFLOW 0x5 lies past the last word (address 64)
+NO_SOURCE 0x6  is a SAMPLE with no source selected (found at issue)
+========= ==== ==============================================================
+
+Priority when several apply: PC_OVERFLOW, UNWRITTEN, ILLEGAL, STRUCT,
+LOOP_DEPTH, NO_SOURCE. The error PC is the address of the faulting word
+(64 for PC_OVERFLOW).
+
+Error halt: the faulting word does not issue. On the edge on which it would
+have issued the pins go to the safe state, ``running_o`` falls, ``error_o``
+rises, the state becomes ERROR and the error code and PC are recorded.
+
+Run states
+----------
+
+::
+
+           reset            RUN accepted            HALT
+   +-------+  +------+  ------------------> +---------+ ------> +------+
+   | reset |->| IDLE |                      | RUNNING |         | DONE |
+   +-------+  +------+  <----------+        +---------+ ------> +------+
+                                   |           |   |   error   | ERROR |
+                 RUN from DONE, ERROR,         |   +---------> +-------+
+                 ABORTED starts again at 0     |   ABORT       |ABORTED|
+                                               +-------------> +-------+
+
+========= ==== ==========================================================
+state     code meaning
+========= ==== ==========================================================
+IDLE      0    after reset
+RUNNING   1    a program runs
+DONE      2    stopped by HALT
+ERROR     3    stopped by an error
+ABORTED   4    stopped by ABORT
+========= ==== ==========================================================
+
+Idle prefetch: while not running the fetch unit holds word 0 in D and its
+successor in flight, refreshed after every program write or read and after
+every stop, so that instruction 0 issues on the edge after the cycle in which
+RUN is decoded. The refresh completes in the cycle after a stop edge; RUN is
+therefore refused with BUSY while RUNNING and in the one cycle after the edge
+on which the sequencer stops.
+
+RUN clears FAIL, LATE, TRIG_TIMEOUT, the error code and PC, the fail count,
+the first-fail PC and the last-sample register, selects no source, and
+keeps the FIFO and the host flags.
+
+Safe state
+----------
+
+Every OE high, sample clock low, SYNC high, DAC SCK low, SDO low, CAL_EN
+low, no source selected. HK_SEL keeps its value (it changes no enable). It is
+the reset state and the state after every stop.
+
+* Reset: on the first edge on which ``rst_ni`` is sampled low.
+* ABORT: on the edge after the cycle in which the ABORT byte is complete
+  (edge 4 after the last SCK rising edge of the byte, section 12). ABORT
+  while not running changes nothing. A DAC frame cut by ABORT is left
+  incomplete with SYNC high; the DAC ignores it. A SAMPLE cut by ABORT
+  pushes no record.
+* HALT, error: on the edge on which HALT or the faulting word issues.
+
+ABORT decoded in cycle A: everything of cycle A takes effect as usual
+(pushes, flags, counters); from edge A+1 the sequencer is stopped: no issue,
+no capture on edge A+1 or later, no push and no flag. One exception keeps a
+TSTAMP pair atomic: if its coarse record was pushed in cycle A, its fine
+record is still pushed in cycle A+1. ABORT wins over a HALT or an error halt
+decided in the same cycle (state ABORTED).
+
+8. Capture records and FIFO
+===========================
+
+Record format
+-------------
+
+A record is 40 bits, sent as 5 bytes, byte 0 first, each MSB first.
+
+============ ======== ======================================================
+bits         field    value
+============ ======== ======================================================
+[39:36]      tag      0..7 CH0..CH7, 8..11 HK0..HK3, 12 TS_COARSE,
+                      13 TS_FINE, 14..15 reserved
+[35]         VALID    1 for every record from the FIFO
+[34]         DROPPED  records were dropped just before this one
+[33:32]      rsv      0
+[31:0]       payload  see below
+============ ======== ======================================================
+
+============ ===============================================================
+record       payload
+============ ===============================================================
+sample       [31:16] fine time of the issue cycle E, [15:14] 0,
+             [13:0] sample
+TS_COARSE    [31:0] coarse time
+TS_FINE      [31:16] fine time, [15:10] 0, [9:0] prescaler
+============ ===============================================================
+
+When the FIFO is empty the streamed record is all zero (VALID clear).
+
+FIFO
+----
+
+* CAP_DEPTH = 64 records. The *level* is the committed occupancy: records
+  pushed and not yet committed (a record being sent counts).
+* One push per cycle at most, always from ``elver_seq_exec``.
+* A push is accepted when level - c < CAP_DEPTH, where c = 1 if a commit
+  happens in the same cycle. Otherwise the record is dropped: the sticky
+  OVERFLOW flag is set and the dropped count (16 bits, saturating) grows by
+  one. The next accepted record carries DROPPED.
+* A TSTAMP pair is accepted at its first push when level - c <= CAP_DEPTH-2;
+  otherwise both its records are dropped (dropped count + 2), even if space
+  frees before the second push. DROPPED is carried by the coarse record.
+* A record pushed in cycle c can be taken from cycle c+2 on (the head of the
+  FIFO is first-word-fall-through from a synchronous RAM).
+* Read side: *take* reads the head and advances a speculative read pointer;
+  *commit* removes the oldest taken record; *rewind* returns the read
+  pointer to the oldest uncommitted record; *clear* empties the FIFO (a push
+  in the same cycle is discarded) and clears the pending DROPPED mark.
+
+Sustainable rates
+-----------------
+
+Streaming sends one record per 40 SCK cycles. At SCK = clk/4 = 12.288 MHz
+that is 160 core cycles per record, 307,200 records per second.
+
+============================== ============= ==========================
+capture pattern                record period no overflow?
+============================== ============= ==========================
+continuous, period >= 160      >= 160 cycles yes, indefinitely
+SAMPLE + WAIT 142 in a loop    160 cycles    yes (307,200 records/s)
+burst of B records, any rate   --            yes if B <= 64 + D, D the
+                                             records drained in the burst
+SAMPLE back to back            17 cycles     no: 2.89 M records/s
+TSTAMP back to back            2 cycles      no
+============================== ============= ==========================
+
+Arithmetic: with a period P >= 160 the host commits one record every 160
+cycles while at most one record arrives, so the level never grows past 2
+(the record being sent plus one waiting). A burst of B records at period
+P < 160 lasting B*P cycles drains D = floor(B*P/160) records; it fits if
+B - D <= 64. At the maximum SAMPLE rate (P = 17) a burst of 71 records fits
+(71 - floor(71*17/160) = 64). The ``make test`` case ``overflow_drain``
+measures the drain rate.
+
+9. ADC port
+===========
+
+* One-hot active-low enables for CH0..CH7 and HK; never two low. The pins
+  leave the safe state only through SEL.
+* Break-before-make: the old enable rises on SEL's issue edge, the new one
+  falls one edge later.
+* The sample clock is high for CONV_CYCLES/2 cycles from SAMPLE's issue edge.
+* ``adc_data_i`` is registered once, CONV_CYCLES edges after the sample-clock
+  rising edge. It is not synchronized: the ADC protocol guarantees that the
+  enabled source drives a stable conversion result by then.
+
+What the block assumes of the ADC: the enabled source drives the bus within
+CONV_CYCLES - 1 cycles of the sample-clock rising edge (or of its enable,
+whichever is later) and holds it while enabled.
+
+10. DAC serializer
+==================
+
+A SYNC-framed word of DAC_FRAME_LEN bits, MSB first, SCK = clk / DAC_DIV,
+idle low, data changing on SCK's rising edge and sampled by the DAC on its
+falling edge (section 5 gives the waveform). SYNC rises half an SCK period
+after the last falling edge. ABORT and reset return SYNC high, SCK low and
+SDO low on their edge, leaving the frame incomplete.
+
+11. Time base
+=============
+
+* A prescaler counts 0 .. FINE_DIV-1. In a cycle in which it holds
+  FINE_DIV-1, on the next edge it returns to 0 and the fine counter
+  increments; when the fine counter wraps from 0xFFFF to 0, the coarse
+  counter increments on the same edge.
+* Reset: all zero. The time base runs whether or not a program runs.
+* Load (host LOAD_TIME): on the edge after the cycle in which the command's
+  last byte is complete, coarse and fine take the loaded value and the
+  prescaler restarts at 0. The first fine increment follows FINE_DIV edges
+  later.
+* Read (host READ_TIME) returns coarse and fine as they are in the cycle in
+  which the command byte is complete.
+
+12. Host command port
+=====================
+
+SPI
+---
+
+Mode 0 (CPOL 0, CPHA 0), MSB first, full duplex, one command per CS-low
+frame. ``spi_sck_i``, ``spi_cs_ni`` and ``spi_mosi_i`` pass through two-flop
+synchronizers of the same depth, so that MOSI stays aligned with SCK. In
+the cycle in which the synchronized SCK is high and was low the previous
+cycle (a *detected rising edge*), with the synchronized CS_n low:
+
+* the synchronized MOSI bit is shifted in;
+* after the eighth bit the received byte is complete: it is presented to the
+  host controller in the next cycle (the *byte cycle*);
+* MISO advances on the same edge: to the next bit of the current byte, or,
+  after the eighth bit, to the MSB of the next byte to send.
+
+A detected CS_n fall starts a frame: the bit count clears and MISO takes the
+MSB of the first byte. A detected CS_n rise ends it: at a byte boundary it is
+a frame end, mid-byte it is a framing error. ``spi_miso_oe_o`` is high while
+the synchronized CS_n is low. MISO is low outside a frame.
+
+Timing requirements on the host (T = 20.345 ns):
+
+======================================= ========== =========
+requirement                             cycles     ns
+======================================= ========== =========
+SCK period                              >= 4       >= 81.4
+SCK high time, SCK low time             >= 2       >= 40.7
+MOSI setup and hold around SCK rise     >= 1       >= 20.3
+CS_n fall to first SCK rise (setup)     >= 4       >= 81.4
+last SCK fall to CS_n rise (hold)       >= 1       >= 20.3
+CS_n high time between frames           >= 4       >= 81.4
+host samples MISO at SCK rise; MISO     <= 3 after <= 61.0
+changes after an SCK rise               the rise
+======================================= ========== =========
+
+At SCK = clk/4 MISO is valid at least one cycle before the host samples it.
+
+Frame layout
+------------
+
+Byte 0 is the command. MISO sends the *status summary* in bytes 0 and 1
+(byte 1 is the turnaround while the command is decoded). Response data starts
+at byte 2, or at byte 3 for responses that depend on a payload byte. MISO
+bytes not listed are 0x00. Extra MOSI bytes after a complete command are
+ignored.
+
+Status summary byte:
+
+===== =======================================================
+bits  meaning
+===== =======================================================
+[7:5] state (IDLE 0, RUNNING 1, DONE 2, ERROR 3, ABORTED 4)
+[4]   CAP_AVAIL: FIFO level non-zero
+[3]   FAIL
+[2]   OVERFLOW
+[1]   LATE or TRIG_TIMEOUT
+[0]   FRAMING, BUSY or BAD_CMD
+===== =======================================================
+
+The summary is sampled in the cycle in which its byte is loaded for sending.
+
+Commands
+--------
+
+=========== ==== ============================ ========================= =======
+command     code MOSI after byte 0            MISO from byte 2          acts
+=========== ==== ============================ ========================= =======
+NOP         0x00 --                           --                        --
+READ_ID     0x01 --                           0x45 0x53 0x01 0x00       --
+WRITE_WORD  0x10 addr, w[23:16], w[15:8],     --                        byte 4
+                 w[7:0]
+READ_WORD   0x11 addr                         0x00, w[23:16], w[15:8],  byte 1
+                                              w[7:0]
+READ_STATUS 0x20 --                           status bytes 0..9         byte 0
+READ_TIME   0x21 --                           coarse [31:24] .. [7:0],  byte 0
+                                              fine [15:8], [7:0]
+RUN         0x30 --                           --                        byte 0
+ABORT       0x31 --                           --                        byte 0
+LOAD_TIME   0x40 coarse 4 bytes, fine 2 bytes --                        byte 6
+                 (MSB first)
+STREAM      0x50 --                           records, 5 bytes each     byte 0
+CLEAR_FLAGS 0x60 --                           --                        byte 0
+CLEAR_FIFO  0x61 --                           --                        byte 0
+=========== ==== ============================ ========================= =======
+
+A command acts in the byte cycle of the byte in the "acts" column; its
+effect appears on the next edge. In detail:
+
+* **WRITE_WORD**: refused while RUNNING (memory unchanged, sticky BUSY set);
+  an address of 64 or more is refused with BAD_CMD. Otherwise the word is
+  written and marked written.
+* **READ_WORD**: refused while RUNNING (data 0, BUSY set); an address of 64
+  or more returns 0 and sets BAD_CMD.
+* **READ_STATUS**, **READ_TIME**: a coherent snapshot of the byte cycle.
+* **RUN**: refused with BUSY while RUNNING and in the cycle after a stop
+  edge (section 7); otherwise instruction 0 issues on the next edge, which is
+  edge 4 after the last SCK rising edge of the RUN byte.
+* **ABORT**: stops a running program (safe state, state ABORTED) on the next
+  edge; no effect when not running.
+* **LOAD_TIME**: section 11. Allowed at any time.
+* **STREAM**: see below.
+* **CLEAR_FLAGS**: clears the sticky FAIL, LATE, TRIG_TIMEOUT, OVERFLOW,
+  FRAMING, BUSY and BAD_CMD flags, the dropped count, the fail count and the
+  first-fail PC. The state and the error code stay.
+* **CLEAR_FIFO**: empties the FIFO (section 8). Allowed at any time.
+* Unknown code: the sticky BAD_CMD flag is set; the frame is ignored.
+
+A frame that ends at a byte boundary before its command acts (WRITE_WORD
+before byte 4, READ_WORD before byte 1, LOAD_TIME before byte 6) is
+discarded and sets FRAMING. A CS release mid-byte discards any command not
+yet acted on and sets FRAMING.
+
+A frame with no complete byte that ends at a byte boundary is ignored.
+
+Flag updates: a flag set by an event in the same cycle as a clear stays set;
+a counter cleared in the cycle of an event becomes 1 (clear first, then the
+event).
+
+Status register (READ_STATUS bytes)
+-----------------------------------
+
+===== ====================================================================
+byte  content
+===== ====================================================================
+0     [2:0] state
+1     [3:0] error code
+2     [6:0] error PC
+3     sticky flags: [0] FAIL, [1] LATE, [2] TRIG_TIMEOUT, [3] OVERFLOW,
+      [4] FRAMING, [5] BUSY, [6] BAD_CMD
+4     [6:0] FIFO level
+5, 6  dropped count [15:8], [7:0]
+7, 8  fail count [15:8], [7:0]
+9     [7] first fail recorded, [5:0] first-fail PC
+===== ====================================================================
+
+Streaming
+---------
+
+After a STREAM command byte, records follow from byte 2 back to back, five
+bytes each, with no gap, as long as CS_n stays low.
+
+* When the first byte of a record is loaded for sending, the FIFO head is
+  taken if there is one (the whole record is latched); else the record is
+  sent all zero and nothing is taken.
+* A taken record is committed when its last bit has been shifted: in the
+  cycle in which the first byte of the next record is loaded (the same cycle
+  may take the next record).
+* A frame that ends (at any point) with a taken record not committed rewinds
+  it: the record is sent again in the next stream.
+
+``cap_avail_o`` is high when the FIFO level is non-zero; it follows the level
+on the same edge.
+
+13. Latency budgets
+===================
+
+========================== ========================================= ======
+event                      count                                     target
+========================== ========================================= ======
+RUN to first pin action    2 (sync) + 1 (byte cycle) + 1 (issue) = 4 <= 6
+                           edges after the last SCK rise of the RUN
+                           byte; 5 when the first instruction is a
+                           SEL to a channel (OE falls after break)
+WAIT_TRIG to first action  2 (sync) + 1 (issue) = 3; 4 with a SEL    <= 4
+ABORT to safe state        1 edge after the byte cycle; 4 after the  <= 2
+                           last SCK rise                             after
+                                                                     byte
+reset to safe state        1 (the first edge sampling rst_ni low)    <= 2
+========================== ========================================= ======
+
+Every instruction's first pin action: ``running_o`` rises on instruction 0's
+issue edge; SEL's OE falls on E+1; SAMPLE's sample clock, DACW's SYNC and
+CAL's CAL_EN change on E. The paths from the synchronized inputs to the issue
+edge are combinational by design and are timed by the flow.
+
+``make test`` measures each figure (test ``latency``).
+
+14. Integration
+===============
+
+* ``rst_ni`` must be synchronous to ``clk_i``: the integrator provides the
+  reset synchronizer (asynchronous assert allowed outside the block, release
+  synchronized).
+* The SPI pins and ``trig_i`` may be asynchronous; the block synchronizes
+  them. ``trig_i`` pulses must be high and low for at least 2 cycles each.
+* ``adc_data_i`` is not synchronized (section 9).
+* All outputs are flop outputs; output delays are those of the flop and pad.
+* Memories: both are flop arrays behind ``elver_ram_1r1w`` at the default
+  parameters (1,536 and 2,560 bits).

@@ -1,0 +1,21 @@
+rtl/elver_pkg.sv
+rtl/elver_cmd_if.sv
+rtl/elver_prog_if.sv
+rtl/elver_ctrl_if.sv
+rtl/elver_instr_if.sv
+rtl/elver_adc_if.sv
+rtl/elver_dac_if.sv
+rtl/elver_time_if.sv
+rtl/elver_push_if.sv
+rtl/elver_capr_if.sv
+rtl/elver_sync.sv
+rtl/elver_ram_1r1w.sv
+rtl/elver_spi_slave.sv
+rtl/elver_host_ctrl.sv
+rtl/elver_seq_fetch.sv
+rtl/elver_seq_exec.sv
+rtl/elver_adc_port.sv
+rtl/elver_dac_ser.sv
+rtl/elver_timebase.sv
+rtl/elver_cap_fifo.sv
+rtl/elver_top.sv
