@@ -595,8 +595,10 @@ cycle (a *detected rising edge*), with the synchronized CS_n low:
 
 A detected CS_n fall starts a frame: the bit count clears and MISO takes the
 MSB of the first byte. A detected CS_n rise ends it: at a byte boundary it is
-a frame end, mid-byte it is a framing error. ``spi_miso_oe_o`` is high while
-the synchronized CS_n is low. MISO is low outside a frame.
+a frame end, mid-byte it is a framing error. ``spi_miso_oe_o`` rises with
+the first MISO bit, on the edge after the cycle in which the CS_n fall is
+detected, and falls on the edge after the cycle in which the CS_n rise is
+detected; MISO goes low on that edge and stays low outside a frame.
 
 Timing requirements on the host (T = 20.345 ns):
 
@@ -670,7 +672,8 @@ effect appears on the next edge. In detail:
   an address of 64 or more is refused with BAD_CMD. Otherwise the word is
   written and marked written.
 * **READ_WORD**: refused while RUNNING (data 0, BUSY set); an address of 64
-  or more returns 0 and sets BAD_CMD.
+  or more returns 0 and sets BAD_CMD; a word never written since reset reads
+  as 0 (the RAM itself is not reset).
 * **READ_STATUS**, **READ_TIME**: a coherent snapshot of the byte cycle.
 * **RUN**: refused with BUSY while RUNNING and in the cycle after a stop
   edge (section 7); otherwise instruction 0 issues on the next edge, which is
