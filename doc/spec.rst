@@ -568,6 +568,7 @@ SDO low on their edge, leaving the frame incomplete.
   increments; when the fine counter wraps from 0xFFFF to 0, the coarse
   counter increments on the same edge.
 * Reset: all zero. The time base runs whether or not a program runs.
+* A load in a cycle in which a tick is due wins: the tick is lost.
 * Load (host LOAD_TIME): on the edge after the cycle in which the command's
   last byte is complete, coarse and fine take the loaded value and the
   prescaler restarts at 0. The first fine increment follows FINE_DIV edges
@@ -592,6 +593,10 @@ cycle (a *detected rising edge*), with the synchronized CS_n low:
   host controller in the next cycle (the *byte cycle*);
 * MISO advances on the same edge: to the next bit of the current byte, or,
   after the eighth bit, to the MSB of the next byte to send.
+
+The synchronizer and edge-detect flops reset to SCK 0, CS_n 1 (no frame)
+and MOSI 0; the trigger's to 0, so a trigger held high through reset is a
+rising edge two cycles after reset.
 
 A detected CS_n fall starts a frame: the bit count clears and MISO takes the
 MSB of the first byte. A detected CS_n rise ends it: at a byte boundary it is
