@@ -370,6 +370,13 @@ an ENDLOOP word fetched (not at an active end)   STRUCT
 
 The fetch unit keeps a map of which words are ENDLOOP (written with the
 program) so that a LOOP's end is checked at LOOP predecode, even when n = 0.
+Only the legal ENDLOOP word ``0xA00000`` counts: an ENDLOOP code with reserved
+bits set at p+k makes the LOOP a STRUCT error.
+
+"Follows" for CMPW and CMPW_HI means fetch order: a CMPW as the last body
+word of a loop whose last iteration falls through to a CMPW_HI after the
+ENDLOOP is a valid pair; on an iteration that redirects to the loop start it
+is a STRUCT error.
 
 Example: a 2 x 3 nest with two ENDLOOPs in a row takes exactly
 1 + 2 * (1 + 3 * 1) = 9 cycles for ``LOOP 2; LOOP 3; NOP; ENDLOOP;
@@ -396,7 +403,9 @@ NO_SOURCE 0x6  is a SAMPLE with no source selected (found at issue)
 ========= ==== ==============================================================
 
 Priority when several apply: PC_OVERFLOW, UNWRITTEN, ILLEGAL, STRUCT,
-LOOP_DEPTH, NO_SOURCE. The error PC is the address of the faulting word
+LOOP_DEPTH, NO_SOURCE. A RUN whose instruction 0 is faulty goes straight to
+ERROR (a HALT at 0: to DONE) on the edge after the RUN byte cycle;
+``running_o`` does not rise. The error PC is the address of the faulting word
 (64 for PC_OVERFLOW).
 
 Error halt: the faulting word does not issue. On the edge on which it would
@@ -458,7 +467,8 @@ ABORT decoded in cycle A: everything of cycle A takes effect as usual
 no capture on edge A+1 or later, no push and no flag. One exception keeps a
 TSTAMP pair atomic: if its coarse record was pushed in cycle A, its fine
 record is still pushed in cycle A+1. ABORT wins over a HALT or an error halt
-decided in the same cycle (state ABORTED).
+decided in the same cycle (state ABORTED; the error code and PC are not
+recorded).
 
 8. Capture records and FIFO
 ===========================
@@ -501,8 +511,12 @@ FIFO
   OVERFLOW flag is set and the dropped count (16 bits, saturating) grows by
   one. The next accepted record carries DROPPED.
 * A TSTAMP pair is accepted at its first push when level - c <= CAP_DEPTH-2;
-  otherwise both its records are dropped (dropped count + 2), even if space
-  frees before the second push. DROPPED is carried by the coarse record.
+  otherwise both its records are dropped, even if space frees before the
+  second push: OVERFLOW is set and the dropped count grows by 2 in the cycle
+  of the coarse push. DROPPED is carried by the coarse record.
+* A clear in the cycle of a coarse push discards both records of the pair
+  (not counted as dropped); a clear in the cycle of the fine push discards the
+  fine record with the rest of the FIFO.
 * A record pushed in cycle c can be taken from cycle c+2 on (the head of the
   FIFO is first-word-fall-through from a synchronous RAM).
 * Read side: *take* reads the head and advances a speculative read pointer;
@@ -673,11 +687,12 @@ CLEAR_FIFO  0x61 --                           --                        byte 0
 A command acts in the byte cycle of the byte in the "acts" column; its
 effect appears on the next edge. In detail:
 
-* **WRITE_WORD**: refused while RUNNING (memory unchanged, sticky BUSY set);
-  an address of 64 or more is refused with BAD_CMD. Otherwise the word is
+* **WRITE_WORD**: refused while RUNNING (memory unchanged, sticky BUSY set;
+  BUSY only, whatever the address); otherwise an address of 64 or more is
+  refused with BAD_CMD. Otherwise the word is
   written and marked written.
-* **READ_WORD**: refused while RUNNING (data 0, BUSY set); an address of 64
-  or more returns 0 and sets BAD_CMD; a word never written since reset reads
+* **READ_WORD**: refused while RUNNING (data 0, BUSY set, whatever the
+  address); otherwise an address of 64 or more returns 0 and sets BAD_CMD; a word never written since reset reads
   as 0 (the RAM itself is not reset).
 * **READ_STATUS**, **READ_TIME**: a coherent snapshot of the byte cycle.
 * **RUN**: refused with BUSY while RUNNING and in the cycle after a stop
