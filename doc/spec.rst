@@ -85,8 +85,8 @@ unit                function
 ``elver_top``       flat ports, instances and interface wiring only
 =================== ======================================================
 
-Interfaces between units (SystemVerilog interfaces with modports, in
-``rtl/elver_ifs.sv``):
+Interfaces between units (SystemVerilog interfaces with modports, one per
+file, ``rtl/elver_*_if.sv``):
 
 ================= ===================== ===================================
 interface         between               carries
@@ -248,7 +248,8 @@ OE goes high and, if src is HK0..HK3, HK_SEL takes its index; on E+1 the
 OE of the new source goes low (none: all stay high). If src equals the
 current source nothing changes. The current source becomes src on E. A SEL
 that issues on E+1 overrides the pending OE low (break-before-make holds for
-back-to-back SELs). HK_SEL changes only on a SEL to an HK source.
+back-to-back SELs), and so does a stop on E+1 (a SEL followed by HALT never
+enables its source). HK_SEL changes only on a SEL to an HK source.
 
 ::
 
@@ -612,6 +613,9 @@ The synchronizer and edge-detect flops reset to SCK 0, CS_n 1 (no frame)
 and MOSI 0; the trigger's to 0, so a trigger held high through reset is a
 rising edge two cycles after reset.
 
+An SCK rise detected in the same cycle as the CS_n fall breaks the CS setup
+time; the design does not count it as a bit (undefined for the host).
+
 A detected CS_n fall starts a frame: the bit count clears and MISO takes the
 MSB of the first byte. A detected CS_n rise ends it: at a byte boundary it is
 a frame end, mid-byte it is a framing error. ``spi_miso_oe_o`` rises with
@@ -749,7 +753,10 @@ bytes each, with no gap, as long as CS_n stays low.
   cycle in which the first byte of the next record is loaded (the same cycle
   may take the next record).
 * A frame that ends (at any point) with a taken record not committed rewinds
-  it: the record is sent again in the next stream.
+  it: the record is sent again in the next stream. A STREAM frame that ends
+  right after byte 1 has already loaded byte 2, so it takes the head and
+  rewinds it: the FIFO is left as it was. A frame that ends right after a
+  record's last byte has committed it and taken (then rewinds) the next.
 
 ``cap_avail_o`` is high when the FIFO level is non-zero; it follows the level
 on the same edge.
@@ -772,7 +779,8 @@ reset to safe state        1 (the first edge sampling rst_ni low)    <= 2
 ========================== ========================================= ======
 
 Every instruction's first pin action: ``running_o`` rises on instruction 0's
-issue edge; SEL's OE falls on E+1; SAMPLE's sample clock, DACW's SYNC and
+issue edge (a faulty instruction 0, such as a SAMPLE before any SEL, raises
+``error_o`` on that edge instead); SEL's OE falls on E+1; SAMPLE's sample clock, DACW's SYNC and
 CAL's CAL_EN change on E. The paths from the synchronized inputs to the issue
 edge are combinational by design and are timed by the flow.
 

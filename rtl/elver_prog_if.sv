@@ -6,7 +6,8 @@ interface elver_prog_if;
   logic                  wr_en;
   logic [   PROG_AW-1:0] wr_addr;
   logic [PROG_WIDTH-1:0] wr_data;
-  // One-cycle read request; the fetch unit answers with rd_valid within
+  // One-cycle read request, on the edge after READ_WORD's address byte
+  // cycle; the fetch unit answers with rd_valid within
   // four cycles and then restarts its idle prefetch.
   logic                  rd_req;
   logic [   PROG_AW-1:0] rd_addr;
