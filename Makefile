@@ -1,0 +1,70 @@
+# elver-seq checks: lint, test, elab (per landing), formal, synth (to
+# floorplan), clean. All output goes under build/ or, for the OpenROAD flow,
+# under FLOW_WORK outside the repository.
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+# Yosys' abc hangs on a long TMPDIR; keep it short for every tool.
+export TMPDIR := /tmp
+
+TOP := elver_top
+RTL_F := rtl/elver.f
+CHECKERS_F := rtl/checkers/checkers.f
+BUILD := build
+FORMAT_FILES = $(shell find $(wildcard rtl tests/tb formal) -name '*.sv' -o -name '*.svh' | sort)
+FLOW_WORK ?= /tmp/elver_flow
+NUM_CORES ?= $(shell nproc)
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal synth clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F)
+
+# The checkers are linted with the design they bind to.
+lint-slang:
+	slang --top $(TOP) -Werror -f $(RTL_F) $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
+
+# verible-verilog-format checks one file at a time; report every offender.
+lint-format:
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify "$$f" || { echo "not formatted: $$f"; bad=1; }; \
+	done; exit $$bad
+
+test:
+	python3 tests/run_tests.py
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s rtl/lint/elab.ys
+
+formal:
+	@sbys=$$(ls formal/*.sby 2>/dev/null) || { echo "no formal/*.sby" >&2; exit 1; }; \
+	bad=0; for f in $$sbys; do \
+	  sby -f -d $(BUILD)/formal/$$(basename "$$f" .sby) "$$f" || { echo "FAILED: $$f"; bad=1; }; \
+	done; exit $$bad
+
+# The stock flow writes into its working folder, so it runs on a copy of the
+# sources there; MAKEFLAGS of this make must not reach it.
+synth:
+	mkdir -p $(FLOW_WORK) $(BUILD)/synth
+	rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results $(FLOW_WORK)/logs \
+	  $(FLOW_WORK)/reports $(FLOW_WORK)/objects
+	cp -r rtl flow $(FLOW_WORK)/
+	cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
+	  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk NUM_CORES=$(NUM_CORES) floorplan \
+	  > $(CURDIR)/$(BUILD)/synth/flow.log 2>&1 || { tail -40 $(CURDIR)/$(BUILD)/synth/flow.log; exit 1; }
+	cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
+	  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
+	  > $(CURDIR)/$(BUILD)/synth/report.log 2>&1 || { tail -40 $(CURDIR)/$(BUILD)/synth/report.log; exit 1; }
+	sed -n '/^=== elver report/,$$p' $(BUILD)/synth/report.log | tee $(BUILD)/synth/report.txt
+	grep -q '^=== elver report end' $(BUILD)/synth/report.txt
+
+# Only the folders these targets write: build/ also holds other work.
+clean:
+	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test
+	rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results $(FLOW_WORK)/logs \
+	  $(FLOW_WORK)/reports $(FLOW_WORK)/objects

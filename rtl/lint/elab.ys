@@ -1,0 +1,16 @@
+# Structural elaboration check of elver-seq: no latch, no combinational loop,
+# no undriven or multiply driven net, no asynchronous reset flop.
+read_slang -f rtl/elver.f --top elver_top
+hierarchy -check -top elver_top
+# read_slang drives a variable that is never assigned, wholly or in part,
+# from a buffer of x rather than leaving it undriven, which check cannot see:
+# turn those x inputs into $anyseq cells and name the wires they reach.
+setundef -anyseq t:$buf
+select -assert-none t:$anyseq %co3 w:* %i
+proc
+check -assert
+flatten
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$sr t:$dlatchsr
+# The house style resets synchronously; proc makes these from async resets.
+select -assert-none t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre

@@ -1,0 +1,13 @@
+`verilator_config
+// Lint waivers of elver-seq for -Wall. Each waiver names its reason.
+
+// The package holds the constants of the whole block (ISA codes, record bit
+// positions, sizes); every unit imports it and no unit uses all of them.
+lint_off -rule UNUSEDPARAM -file "*/elver_pkg.sv"
+
+// busy is read only by the bound checkers, which are not part of this build.
+lint_off -rule UNUSEDSIGNAL -file "*/elver_dac_if.sv" -match "*'busy'*"
+
+// abort is the host command's name in the specification; Verilator renames
+// the symbol in the C++ it generates, so the clash is harmless.
+lint_off -rule SYMRSVDWORD -file "*/elver_ctrl_if.sv" -match "*'abort'*"
