@@ -1,0 +1,312 @@
+#!/usr/bin/env python3
+"""elver-seq test runner: builds the top-level bench once, then runs the model
+self-test, the directed cases, the latency figures and the random cases."""
+
+import concurrent.futures
+import glob
+import importlib.util
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "test")
+SIM = os.path.join(BUILD, "obj", "tb_sim")
+JOBS = os.cpu_count() or 1
+RANDOM_TOTAL = 2000
+RANDOM_PASS_RATE = 0.98
+RANDOM_CHUNK = 25
+CLK_NS = 20.345
+
+# Latency targets of the statement of work and the specification, section 13.
+# ABORT: the byte cycle is edge 3 after the last SCK rise, and the safe state
+# is due at most 2 edges after it.
+LATENCY_LIMITS = {
+    "run_sel_ch": 6, "run_sel_hk": 6, "run_sample": 6, "run_dacw": 6,
+    "run_cal_on": 6, "run_wait": 6,
+    "trig_sample": 4, "trig_cal": 4, "trig_dacw": 4, "trig_sel": 4,
+    "abort": 5, "reset_op": 2,
+}
+READBACK_MIN = 307200
+# The case whose DAC pins are dumped and decoded by sigrok-cli.
+VCD_CASE = "dac_vcd.case"
+
+results = []  # (name, passed, detail)
+START = time.time()
+
+
+def report(name, passed, detail=""):
+    results.append((name, passed, detail))
+    print("%s %s%s" % ("PASS" if passed else "FAIL", name, (": " + detail) if detail else ""),
+          flush=True)
+
+
+def read_filelist(path):
+    with open(path, encoding="ascii") as flist:
+        return [os.path.join(ROOT, line.strip()) for line in flist
+                if line.strip() and not line.startswith("//")]
+
+
+def build():
+    os.makedirs(BUILD, exist_ok=True)
+    sources = read_filelist(os.path.join(ROOT, "rtl", "elver.f"))
+    checkers = os.path.join(ROOT, "rtl", "checkers", "checkers.f")
+    if os.path.exists(checkers):
+        sources += read_filelist(checkers)
+    sources += read_filelist(os.path.join(ROOT, "tests", "tb", "tb.f"))
+    sources.append(os.path.join(ROOT, "tests", "model", "elver_model.c"))
+    missing = [s for s in sources if not os.path.exists(s)]
+    if missing:
+        return "missing sources: " + " ".join(os.path.relpath(m, ROOT) for m in missing)
+    cmd = ["verilator", "--binary", "--timing", "-j", str(JOBS), "--top-module", "tb_top",
+           "--timescale", "1ps/1ps", "--x-initial", "unique", "--x-assign", "unique",
+           "--assert", "--no-sched-zero-delay", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-CFLAGS", "-O2", "-CFLAGS", "-I" + os.path.join(ROOT, "tests", "model"),
+           "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2",
+           "-Mdir", os.path.join(BUILD, "obj"), "-o", "tb_sim"] + sources
+    with open(os.path.join(BUILD, "build.log"), "w", encoding="utf-8") as log:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
+    if proc.returncode != 0 or not os.path.exists(SIM):
+        with open(os.path.join(BUILD, "build.log"), encoding="utf-8") as log:
+            tail = [l for l in log.read().splitlines() if "%Error" in l][:10]
+        return "verilator build failed:\n  " + "\n  ".join(tail)
+    return None
+
+
+def model_selftest():
+    source = os.path.join(ROOT, "tests", "model", "model_selftest.c")
+    if not os.path.exists(source):
+        return
+    exe = os.path.join(BUILD, "model_selftest")
+    cmd = ["gcc", "-O2", "-std=c11", "-I" + os.path.join(ROOT, "tests", "model"), source,
+           os.path.join(ROOT, "tests", "model", "elver_model.c"), "-o", exe]
+    proc = subprocess.run(cmd, capture_output=True, text=True, check=False)
+    if proc.returncode != 0:
+        report("model_selftest", False, "does not compile: " + proc.stderr.strip()[:300])
+        return
+    proc = subprocess.run([exe], capture_output=True, text=True, check=False, timeout=300)
+    report("model_selftest", proc.returncode == 0,
+           "" if proc.returncode == 0 else proc.stdout.strip()[-300:])
+
+
+def run_list(args):
+    """Runs case files in one simulator process; a crash ends the process, so
+    the cases after the crashed one are run again in a new process."""
+    tag, paths, seed, extra = args
+    outcome = {}
+    output = []
+    pending = list(paths)
+    attempt = 0
+    while pending:
+        list_file = os.path.join(BUILD, "lists", "%s_%d.txt" % (tag, attempt))
+        with open(list_file, "w", encoding="ascii") as flist:
+            flist.write("\n".join(pending) + "\n")
+        cmd = [SIM, "+list=" + list_file, "+verilator+rand+reset+2",
+               "+verilator+seed+%d" % (seed + attempt)] + extra
+        try:
+            proc = subprocess.run(cmd, capture_output=True, text=True, check=False, timeout=600)
+            text = proc.stdout + proc.stderr
+        except subprocess.TimeoutExpired as exc:
+            partial = exc.stdout or b""
+            if isinstance(partial, bytes):
+                partial = partial.decode(errors="replace")
+            text = partial + "\nsimulator time-out"
+        output.append(text)
+        started = None
+        for line in text.splitlines():
+            match = re.match(r"(START|PASS|FAIL) (\S+?):?(?: (.*))?$", line)
+            if match:
+                kind, name, rest = match.groups()
+                if kind == "START":
+                    started = name
+                else:
+                    outcome[name] = (kind == "PASS", rest or "")
+                    started = None
+        names = [os.path.splitext(os.path.basename(p))[0] for p in pending]
+        done = [n for n in names if n in outcome]
+        if len(done) == len(names):
+            break
+        # The process stopped inside a case: that case fails, the rest rerun.
+        crashed = started or next(n for n in names if n not in outcome)
+        errors = [l for l in text.splitlines() if "Error" in l or "Assertion" in l][:3]
+        outcome[crashed] = (False, "simulator stopped: " + " | ".join(errors or [text[-200:]]))
+        pending = [p for p, n in zip(pending, names) if n not in outcome]
+        attempt += 1
+    return outcome, "\n".join(output)
+
+
+def run_cases(tag, paths, chunk, extra_for=None):
+    os.makedirs(os.path.join(BUILD, "lists"), exist_ok=True)
+    jobs = []
+    for index in range(0, len(paths), chunk):
+        part = paths[index:index + chunk]
+        extra = extra_for(part) if extra_for else []
+        jobs.append(("%s%d" % (tag, index), part, 1000 + index, extra))
+    outcome = {}
+    logs = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
+        for (result, text), job in zip(pool.map(run_list, jobs), jobs):
+            outcome.update(result)
+            for path in job[1]:
+                logs[os.path.splitext(os.path.basename(path))[0]] = text
+    return outcome, logs
+
+
+def check_latency(log_text):
+    measures = {}
+    for line in log_text.splitlines():
+        match = re.match(r"MEASURE (\S+) (.*)$", line)
+        if match:
+            measures[match.group(1)] = dict(kv.split("=", 1) for kv in match.group(2).split()
+                                            if "=" in kv)
+    problems = []
+    print("latency figures:")
+    for name, limit in LATENCY_LIMITS.items():
+        if name not in measures:
+            problems.append("%s not measured" % name)
+            continue
+        edges = int(measures[name]["edges"])
+        nsec = float(measures[name]["ns"])
+        extra = ""
+        if name == "abort":
+            extra = " (%d after the byte cycle)" % (edges - 3)
+        print("  %-12s %2d cycles %8.3f ns  limit %d cycles%s" % (name, edges, nsec, limit, extra))
+        if edges > limit:
+            problems.append("%s: %d cycles > %d" % (name, edges, limit))
+        if name.startswith("run_") and nsec > limit * CLK_NS + 0.001:
+            problems.append("%s: %.3f ns > %.3f ns" % (name, nsec, limit * CLK_NS))
+    if "readback" not in measures:
+        problems.append("readback not measured")
+    else:
+        rate = float(measures["readback"]["records_per_s"])
+        print("  readback     %.1f records/s at SCK 12.288 MHz, at least %d" % (rate, READBACK_MIN))
+        if rate < READBACK_MIN:
+            problems.append("readback %.1f/s < %d/s" % (rate, READBACK_MIN))
+    return problems
+
+
+def main():
+    phase("building the bench")
+    error = build()
+    cases = sorted(glob.glob(os.path.join(ROOT, "tests", "cases", "*.case")))
+    if error:
+        report("build", False, error)
+        for path in cases:
+            report(os.path.splitext(os.path.basename(path))[0], False, "not run: no build")
+        return finish()
+    phase("model self-test")
+    model_selftest()
+    phase("directed cases")
+
+    vcd_dir = os.path.join(BUILD, "vcd")
+    os.makedirs(vcd_dir, exist_ok=True)
+
+    def dump_plusargs(part):
+        # The DAC case also leaves the design's DAC pins as a VCD and the
+        # words deserialized from the model's pins, for the sigrok decode.
+        if any(os.path.basename(p) == VCD_CASE for p in part):
+            return ["+vcd=" + os.path.join(vcd_dir, "dac.vcd"),
+                    "+dac_words=" + os.path.join(vcd_dir, "dac_words_model.txt")]
+        return []
+
+    outcome, logs = run_cases("directed", cases, 1, dump_plusargs)
+    for path in cases:
+        name = os.path.splitext(os.path.basename(path))[0]
+        passed, detail = outcome.get(name, (False, "no result"))
+        if name == "latency":
+            problems = check_latency(logs.get(name, ""))
+            if problems:
+                passed = False
+                detail = "; ".join(([detail] if detail else []) + problems)
+        if not passed:
+            print(first_failure(logs.get(name, ""), name))
+        report(name, passed, detail)
+
+    decoder = os.path.join(ROOT, "tests", "sigrok_dac.sh")
+    if os.path.exists(decoder) and os.path.exists(os.path.join(ROOT, "tests", "cases", VCD_CASE)):
+        proc = subprocess.run(["bash", decoder, os.path.join(vcd_dir, "dac.vcd"),
+                               os.path.join(vcd_dir, "dac_words_model.txt")],
+                              capture_output=True, text=True, check=False)
+        lines = (proc.stdout + proc.stderr).strip().splitlines()
+        detail = lines[-1] if lines else "no output"
+        report("sigrok_dac", proc.returncode == 0, re.sub(r"^(PASS|FAIL) sigrok_dac: ", "", detail))
+
+    phase("random cases")
+    run_random()
+    phase("done")
+    return finish()
+
+
+def first_failure(text, name):
+    """The bench's own report of the first mismatch, with its event log."""
+    lines = text.splitlines()
+    for index, line in enumerate(lines):
+        if line.startswith("CASE %s:" % name):
+            block = [line]
+            for follow in lines[index + 1:]:
+                if not follow.startswith("  "):
+                    break
+                block.append(follow)
+            return "\n".join(block)
+    return "  (no mismatch report from the bench)"
+
+
+def run_random():
+    gen = os.path.join(ROOT, "tests", "gen", "elver_gen.py")
+    if not os.path.exists(gen):
+        return
+    try:
+        spec = importlib.util.spec_from_file_location("elver_gen", gen)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        seeds = module.SEEDS
+        seeds = dict(seeds) if isinstance(seeds, dict) else {str(s): s for s in seeds}
+    except Exception as exc:  # a generator that cannot be read is a failed check
+        report("random", False, "cannot read the generator's seeds: %s" % exc)
+        return
+    out = os.path.join(BUILD, "random")
+    shutil.rmtree(out, ignore_errors=True)
+    per_seed = RANDOM_TOTAL // len(seeds)
+    for index, (name, seed) in enumerate(seeds.items()):
+        count = per_seed + (RANDOM_TOTAL - per_seed * len(seeds) if index == 0 else 0)
+        proc = subprocess.run([sys.executable, gen, "--seed", str(seed), "--count", str(count),
+                               "--out", os.path.join(out, name)],
+                              capture_output=True, text=True, check=False)
+        if proc.returncode != 0:
+            report("random", False, "generator failed on seed %s: %s"
+                   % (name, proc.stderr.strip().splitlines()[-1:]))
+            return
+    paths = sorted(glob.glob(os.path.join(out, "*", "*.case")))
+    if len(paths) < RANDOM_TOTAL:
+        report("random", False, "generator wrote %d cases, %d wanted" % (len(paths), RANDOM_TOTAL))
+        return
+    outcome, logs = run_cases("random", paths, RANDOM_CHUNK)
+    passed = 0
+    for path in paths:
+        name = os.path.splitext(os.path.basename(path))[0]
+        ok, detail = outcome.get(name, (False, "no result"))
+        passed += ok
+        if not ok:
+            print("MISS %s: %s" % (os.path.relpath(path, ROOT), detail))
+    rate = passed / len(paths)
+    report("random", rate >= RANDOM_PASS_RATE,
+           "%d of %d match the model (%.2f%%, at least %.0f%% required)"
+           % (passed, len(paths), 100.0 * rate, 100.0 * RANDOM_PASS_RATE))
+
+
+def phase(text):
+    print("-- %s (%.0f s)" % (text, time.time() - START), flush=True)
+
+
+def finish():
+    passed = sum(1 for _, ok, _ in results if ok)
+    failed = len(results) - passed
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

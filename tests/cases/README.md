@@ -57,6 +57,7 @@ Further lines:
 | `expect_time COARSE FINE_MIN FINE_MAX` | last `time`: coarse equal, fine within the range |
 | `expect_records N` | last `stream`: N records with VALID set |
 | `expect_record I TAG FLAGS [MASK PAYLOAD]` | last `stream`: record I has tag TAG, flag nibble FLAGS (bits 35:32) and (payload & MASK) == PAYLOAD |
+| `expect_samples` | last `stream`: each valid sample record, in order, carries the source and value that the behavioral ADC drove at its next unchecked capture edge of the case (for cases without `nocap` SAMPLEs and without drops) |
 | `expect_rate MIN` | last `stream`: valid records per second, from the first to the last valid record, at least MIN |
 | `expect_dac_word I WORD` | the behavioral DAC's word I of this case |
 | `expect_dac_bad N` | the behavioral DAC has seen N frames that were not DAC_FRAME_LEN bits; the case fails at its end if more were seen than the last such line allowed (default 0) |
