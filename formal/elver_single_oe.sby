@@ -1,0 +1,17 @@
+# At most one ADC output enable low, proved by k-induction on elver_adc_port.
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang elver_pkg.sv elver_adc_if.sv elver_adc_port.sv elver_single_oe_fv.sv --top elver_single_oe_fv
+prep -top elver_single_oe_fv
+
+[files]
+rtl/elver_pkg.sv
+rtl/elver_adc_if.sv
+rtl/elver_adc_port.sv
+formal/elver_single_oe_fv.sv
