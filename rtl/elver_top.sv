@@ -66,7 +66,10 @@ module elver_top
       .capr  (capr_bus.reader)
   );
 
-  elver_seq_fetch u_seq_fetch (
+  // The DACW reserved-bit check depends on the frame length.
+  elver_seq_fetch #(
+      .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P)
+  ) u_seq_fetch (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .prog  (prog_bus.mem),
