@@ -88,25 +88,25 @@ unit                function
 Interfaces between units (SystemVerilog interfaces with modports, one per
 file, ``rtl/elver_*_if.sv``):
 
-================= ===================== ===================================
-interface         between               carries
-================= ===================== ===================================
-``elver_cmd_if``  spi_slave, host_ctrl  byte-stream command port: frame
-                                        start, tx load and byte, rx byte,
-                                        frame end, framing error
-``elver_prog_if`` host_ctrl, seq_fetch  program word write, word read
-``elver_ctrl_if`` host_ctrl, seq_exec   RUN, ABORT, clear; state, error,
-                                        run-scoped flags and counters
-``elver_instr_if`` seq_fetch, seq_exec  predecoded instruction, issue,
-                                        run start, flush
-``elver_adc_if``  seq_exec, adc_port    select and sample requests, safe,
-                                        captured sample
-``elver_dac_if``  seq_exec, dac_ser     frame start and word, safe
-``elver_time_if`` timebase, users       fine, coarse, prescaler; load
-``elver_push_if`` seq_exec, cap_fifo    record push, pair first, accepted
-``elver_capr_if`` cap_fifo, host_ctrl   head, take, commit, rewind, clear,
-                                        level, overflow, dropped count
-================= ===================== ===================================
+================== ===================== ===================================
+interface          between               carries
+================== ===================== ===================================
+``elver_cmd_if``   spi_slave, host_ctrl  byte-stream command port: frame
+                                         start, tx load and byte, rx byte,
+                                         frame end, framing error
+``elver_prog_if``  host_ctrl, seq_fetch  program word write, word read
+``elver_ctrl_if``  host_ctrl, seq_exec   RUN, ABORT, clear; state, error,
+                                         run-scoped flags and counters
+``elver_instr_if`` seq_fetch, seq_exec   predecoded instruction, issue,
+                                         flush
+``elver_adc_if``   seq_exec, adc_port    select and sample requests, safe,
+                                         current source, captured sample
+``elver_dac_if``   seq_exec, dac_ser     frame start and word, safe, busy
+``elver_time_if``  timebase, users       fine, coarse, prescaler; load
+``elver_push_if``  seq_exec, cap_fifo    record push, pair first and second
+``elver_capr_if``  cap_fifo, host_ctrl   head, take, commit, rewind, clear,
+                                         level, overflow, dropped count
+================== ===================== ===================================
 
 The command port is transport independent: a later JTAG front end drives the
 same ``elver_cmd_if``. The capture read port is the one a later AHB burst
@@ -390,18 +390,19 @@ Errors found in predecode ride with the word and take effect only when that
 word would issue: a HALT followed by garbage halts cleanly. A word that
 carries an error has no effect on the loop stack or the next fetch address.
 
-========= ==== ==============================================================
-error     code raised when the word that would issue ...
-========= ==== ==============================================================
-NONE      0x0  --
-ILLEGAL   0x1  is an illegal word (section 5)
-LOOP_DEPTH 0x2 is a LOOP at a third nesting level
-STRUCT    0x3  breaks the loop structure (section 6), is a CMPW_HI that does
-               not follow a CMPW, or follows a CMPW and is not a CMPW_HI
-UNWRITTEN 0x4  was never written since reset
-PC_OVERFLOW 0x5 lies past the last word (address 64)
-NO_SOURCE 0x6  is a SAMPLE with no source selected (found at issue)
-========= ==== ==============================================================
+=========== ==== ============================================================
+error       code raised when the word that would issue ...
+=========== ==== ============================================================
+NONE        0x0  --
+ILLEGAL     0x1  is an illegal word (section 5)
+LOOP_DEPTH  0x2  is a LOOP at a third nesting level
+STRUCT      0x3  breaks the loop structure (section 6), is a CMPW_HI that
+                 does not follow a CMPW, or follows a CMPW and is not a
+                 CMPW_HI
+UNWRITTEN   0x4  was never written since reset
+PC_OVERFLOW 0x5  lies past the last word (address 64)
+NO_SOURCE   0x6  is a SAMPLE with no source selected (found at issue)
+=========== ==== ============================================================
 
 Priority when several apply: PC_OVERFLOW, UNWRITTEN, ILLEGAL, STRUCT,
 LOOP_DEPTH, NO_SOURCE. A RUN whose instruction 0 is faulty goes straight to

@@ -79,6 +79,7 @@ def build():
 def model_selftest():
     source = os.path.join(ROOT, "tests", "model", "model_selftest.c")
     if not os.path.exists(source):
+        report("model_selftest", False, "tests/model/model_selftest.c is missing")
         return
     exe = os.path.join(BUILD, "model_selftest")
     cmd = ["gcc", "-O2", "-std=c11", "-I" + os.path.join(ROOT, "tests", "model"), source,
@@ -90,6 +91,50 @@ def model_selftest():
     proc = subprocess.run([exe], capture_output=True, text=True, check=False, timeout=300)
     report("model_selftest", proc.returncode == 0,
            "" if proc.returncode == 0 else proc.stdout.strip()[-300:])
+
+
+def build_and_run_unit(flist):
+    """One unit bench: tests/unit/NAME.f lists its sources, NAME is its top
+    module; it passes when it exits 0 and prints 'PASS NAME'."""
+    name = os.path.splitext(os.path.basename(flist))[0]
+    obj = os.path.join(BUILD, "unit", name)
+    os.makedirs(obj, exist_ok=True)
+    sources = read_filelist(flist)
+    missing = [src for src in sources if not os.path.exists(src)]
+    if missing:
+        return name, False, "missing sources: " + " ".join(os.path.relpath(m, ROOT) for m in missing)
+    cmd = ["verilator", "--binary", "--timing", "-j", "2", "--top-module", name,
+           "--timescale", "1ps/1ps", "--x-initial", "unique", "--x-assign", "unique",
+           "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
+           "-Mdir", obj, "-o", name] + sources
+    with open(os.path.join(obj, "build.log"), "w", encoding="utf-8") as log:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
+    exe = os.path.join(obj, name)
+    if proc.returncode != 0 or not os.path.exists(exe):
+        return name, False, "verilator build failed, see %s" % os.path.relpath(obj, ROOT)
+    try:
+        run = subprocess.run([exe, "+verilator+rand+reset+2", "+verilator+seed+7"],
+                             capture_output=True, text=True, check=False, timeout=600)
+    except subprocess.TimeoutExpired:
+        return name, False, "time-out"
+    text = run.stdout + run.stderr
+    with open(os.path.join(obj, "run.log"), "w", encoding="utf-8") as log:
+        log.write(text)
+    passed = run.returncode == 0 and re.search(r"^PASS %s\b" % re.escape(name), text, re.M)
+    detail = "" if passed else (" | ".join(l for l in text.splitlines()
+                                           if "FAIL" in l or "Error" in l or "rror:" in l)[:400]
+                                or "exit %d" % run.returncode)
+    return name, bool(passed), detail
+
+
+def run_units():
+    benches = sorted(glob.glob(os.path.join(ROOT, "tests", "unit", "*.f")))
+    if not benches:
+        report("unit", False, "no unit bench in tests/unit/")
+        return
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
+        for name, passed, detail in pool.map(build_and_run_unit, benches):
+            report(name, passed, detail)
 
 
 def run_list(args):
@@ -199,6 +244,8 @@ def main():
         return finish()
     phase("model self-test")
     model_selftest()
+    phase("unit benches")
+    run_units()
     phase("directed cases")
 
     vcd_dir = os.path.join(BUILD, "vcd")
@@ -226,7 +273,9 @@ def main():
         report(name, passed, detail)
 
     decoder = os.path.join(ROOT, "tests", "sigrok_dac.sh")
-    if os.path.exists(decoder) and os.path.exists(os.path.join(ROOT, "tests", "cases", VCD_CASE)):
+    if not (os.path.exists(decoder) and os.path.exists(os.path.join(ROOT, "tests", "cases", VCD_CASE))):
+        report("sigrok_dac", False, "tests/sigrok_dac.sh or tests/cases/%s is missing" % VCD_CASE)
+    else:
         proc = subprocess.run(["bash", decoder, os.path.join(vcd_dir, "dac.vcd"),
                                os.path.join(vcd_dir, "dac_words_model.txt")],
                               capture_output=True, text=True, check=False)
@@ -257,6 +306,7 @@ def first_failure(text, name):
 def run_random():
     gen = os.path.join(ROOT, "tests", "gen", "elver_gen.py")
     if not os.path.exists(gen):
+        report("random", False, "tests/gen/elver_gen.py is missing")
         return
     try:
         spec = importlib.util.spec_from_file_location("elver_gen", gen)
