@@ -11,7 +11,7 @@ TOP := elver_top
 RTL_F := rtl/elver.f
 CHECKERS_F := rtl/checkers/checkers.f
 BUILD := build
-FORMAT_FILES = $(shell find $(wildcard rtl tests/tb formal) -name '*.sv' -o -name '*.svh' | sort)
+FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.sv' -o -name '*.svh' | sort)
 FLOW_WORK ?= /tmp/elver_flow
 NUM_CORES ?= $(shell nproc)
 

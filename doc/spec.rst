@@ -459,8 +459,10 @@ the reset state and the state after every stop.
 * Reset: on the first edge on which ``rst_ni`` is sampled low.
 * ABORT: on the edge after the cycle in which the ABORT byte is complete
   (edge 4 after the last SCK rising edge of the byte, section 12). ABORT
-  while not running changes nothing. A DAC frame cut by ABORT is left
-  incomplete with SYNC high; the DAC ignores it. A SAMPLE cut by ABORT
+  while not running changes nothing. A DAC frame cut by ABORT before its last
+  SCK falling edge is left incomplete with SYNC high; the DAC ignores it. A
+  stop after the last falling edge only raises SYNC early: the word is
+  complete (a stop on the edge of the last fall leaves it undefined). A SAMPLE cut by ABORT
   pushes no record.
 * HALT, error: on the edge on which HALT or the faulting word issues.
 

@@ -1,0 +1,4 @@
+rtl/elver_pkg.sv
+rtl/elver_dac_if.sv
+rtl/elver_dac_ser.sv
+tests/unit/tb_dac_ser.sv

@@ -1,0 +1,4 @@
+rtl/elver_pkg.sv
+rtl/elver_time_if.sv
+rtl/elver_timebase.sv
+tests/unit/tb_timebase.sv

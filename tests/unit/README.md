@@ -1,0 +1,72 @@
+# Unit benches
+
+Each bench is `NAME.f` (sources, one path per line from the repository root)
+and `NAME.sv` with top module `NAME`. `make test` builds each with Verilator
+(`--assert`, random initial state) and runs it; a bench passes when it exits 0
+and prints `PASS NAME`. A mismatch prints `FAIL NAME:` with the cycle and the
+signal and stops the run; a cycle watchdog fails a hung bench. Stimulus comes
+from `$urandom` on a fixed seed per bench, so every run is the same.
+
+Expected values come from references written in each bench from the
+elver-seq specification, never from the design.
+
+## Peripheral and SPI benches
+
+| bench | unit | parameters run | checked every cycle |
+|---|---|---|---|
+| `tb_adc_port` | `elver_adc_port` | CONV_CYCLES 16 and 4 | nine OEs, HK_SEL, sample clock, `cur_src`, `sample_valid`, `sample_data`; never two OEs low |
+| `tb_dac_ser` | `elver_dac_ser` | DAC_DIV 2 / DAC_FRAME_LEN 16, DAC_DIV 4 / DAC_FRAME_LEN 20 | SYNC, SCK, SDO, `busy` |
+| `tb_timebase` | `elver_timebase` | FINE_DIV 750 and 3 | prescaler, fine, coarse |
+| `tb_spi_slave` | `elver_spi_slave` | -- | `elver_cmd_if` outputs, MISO, MISO OE |
+
+`tb_adc_port` drives requests the way the execute stage issues them, one
+instruction at a time: SEL for one cycle, SAMPLE for CONV_CYCLES + 1, HALT,
+gaps, and stops and resets at random points, with stops placed on purpose
+right behind a SEL and one edge before, on and after the capture edge. The
+ADC bus takes a new value every cycle, so a capture one edge early or late
+shows. The reference follows "Instruction timing" (SEL, SAMPLE) and "ADC
+port": break-before-make, a different-source SEL overriding a pending enable,
+same-source SEL changing nothing, HK to HK through a released enable, the
+safe state overriding everything, capture on E + CONV_CYCLES and
+`sample_valid` only in that cycle. The capture register is expected to hold
+its last sample in every later cycle; it is not checked between reset and
+the first capture, as its reset value is not specified.
+
+`tb_dac_ser` runs DACW frames back to back at the DACW period
+((DAC_FRAME_LEN + 2) * DAC_DIV cycles), with gaps, and stops at every point of
+a frame and of the gap after it. The waveform reference follows
+"Instruction timing" (DACW) and "DAC serializer". A behavioral SPI mode-1 DAC
+(data taken on SCK's falling edge while SYNC is low, word delivered on SYNC's
+rise) must recover every complete word and see every frame cut by a stop as
+short. A stop after the last SCK falling edge leaves a complete word at the
+DAC; a stop on the edge of the last falling edge raises SYNC together with
+it, and that frame's word is not judged.
+
+`tb_timebase` checks the prescaler, the fine carry into coarse, the fine
+wrap (from reset without any load at FINE_DIV 3, and after loads near
+0xFFFF), the coarse wrap after a load of 0xFFFFFFFF, a load taking effect on
+the next edge with the prescaler restarted, and loads in the cycle a tick is
+due (the load wins), as in "Time base".
+
+`tb_spi_slave` has an SPI mode-0 host whose edges fall off the core clock
+grid at a random phase: SCK at clk/4 with every host timing at its minimum
+(CS setup 4 cycles, SCK high and low 2, hold 1, CS high 4) for the first
+100 frames, then with random jitter or slowly. Frames have 0 to 6 bytes, a
+third of them released mid-byte; between frames SCK sometimes toggles with
+CS_n high, which must have no effect. A stub host controller presents a new
+`tx_byte` every cycle. The reference models the two-flop synchronizers and
+the detected edges of "Host command port" (section "SPI") and the
+`elver_cmd_if` timing: `frame_start` and the first `tx_load` in the cycle of
+the detected CS_n fall, `tx_load` at each eighth detected rise, `rx_valid`
+and `rx_byte` in the byte cycle, `frame_end` at a byte boundary and
+`frame_error` mid-byte in the cycle of the detected CS_n rise, MISO and its
+OE rising on the edge after the detected fall and falling on the edge after
+the detected rise. At the host, the bytes received must equal the bytes sent,
+the MISO bits sampled at each SCK rise must equal the `tx_byte` values taken
+at the `tx_load`s, MSB first, and MISO must have been stable for at least one
+core cycle at each sample. An SCK rise in the cycle of the CS_n fall (CS
+setup broken, undefined for the host) is not driven.
+
+Not covered here: reset of `elver_spi_slave` in the middle of a frame, SCK
+faster than clk/4, and CONV_CYCLES, DAC_DIV or DAC_FRAME_LEN values other
+than those listed.
