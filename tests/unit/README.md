@@ -70,3 +70,60 @@ setup broken, undefined for the host) is not driven.
 Not covered here: reset of `elver_spi_slave` in the middle of a frame, SCK
 faster than clk/4, and CONV_CYCLES, DAC_DIV or DAC_FRAME_LEN values other
 than those listed.
+
+## Sequencer fetch and capture FIFO benches
+
+| bench | unit | parameters run | checked every cycle |
+|---|---|---|---|
+| `tb_seq_fetch` | `elver_seq_fetch` | defaults | `valid` and the D word (`op`, `field`, `pc`, `err`), `rd_valid`, `rd_data` |
+| `tb_cap_fifo` | `elver_cap_fifo` | defaults (CAP_DEPTH 64) | `head_valid`, `head_record`, `level`, `overflow`, `dropped_count`, `cap_avail_o` |
+
+`tb_seq_fetch` loads programs through `elver_prog_if` with one-cycle writes,
+1 to 12 idle cycles apart, in address order or shuffled, reads words back,
+then runs them with a stub execute stage: in a first pass it takes the D word
+in every cycle, in a second it holds 0 to 3 cycles between words. The stub
+flushes instead of taking a HALT or a word carrying an error, and aborts
+(flush at a random point) some runs; a run is sometimes started again in
+the first cycle RUN would be accepted after the stop. The reference is an
+interpreter of "Instruction set", "Zero-overhead loops" and "Predecode
+errors, run and stop": fetch order with the two-entry loop stack, ENDLOOP
+folding at either level, LOOP-0 and empty-body skips compared with the outer
+end, CMPW / CMPW_HI pairing in fetch order, the ENDLOOP map (only the exact
+word `0xA00000` written since reset), and the error priority PC_OVERFLOW,
+UNWRITTEN, ILLEGAL, STRUCT, LOOP_DEPTH. The `op` and `field` of a word that
+carries an error are not specified and not compared. Timing checked:
+`valid` in every cycle of a run (no fetch bubble), word 0 in D two cycles
+after a flush and from the fourth cycle after a program write, a read
+answered within four cycles with 0 for an unwritten word. The specification
+gives no figure for the idle prefetch after a read answer or after reset;
+the bench allows eight cycles after the read request and four after reset.
+Directed programs cover every reserved bit of every instruction, the illegal
+SEL sources and CTRL operations, each structure and depth error with its
+priority, PC_OVERFLOW after the last word, after a loop and after a skip,
+counts 0, 1, 65535 and a 300 x 200 nest; random programs (a structured
+generator with mutations, a third of them after a reset) cover the rest.
+The bench fails if a construct or an error code was never reached.
+
+`tb_cap_fifo` drives the push side the way the execute stage does (one push
+a cycle, a TSTAMP pair as a coarse push followed by its fine push) and a
+reader that keeps the read rules: take only with `head_valid`, commit only a
+taken record, take and commit together as the streamer does, rewind and
+clear alone. The reference follows "Capture records and FIFO": acceptance
+at level - c < CAP_DEPTH, a pair decided at its coarse push with
+level - c <= CAP_DEPTH - 2 and dropped whole (+2 in the coarse cycle) even
+if space frees before the fine push, sticky OVERFLOW and a saturating
+dropped count (driven to 0xFFFF by single drops and by a pair drop), DROPPED
+on the next accepted record (the coarse one of a pair), a record takeable
+from the second cycle after its push, clear discarding the same-cycle push
+and the pending DROPPED mark, a clear in the coarse or the fine cycle of a
+pair, and the host rule that a flag clear and an event in the same cycle
+leave the event counted. The level counts a record from the edge after its
+push. Directed sequences are followed by 1,000,000 random cycles in
+segments of different push, pair, take, commit, rewind and clear rates,
+with resets in operation; the bench fails if a directed condition was never
+reached.
+
+Not covered here: program writes in consecutive cycles and program access
+while running (the host controller cannot produce them), flush and issue in
+the same cycle, a FIFO rewind or clear in the same cycle as a take or a
+commit, and parameters other than the defaults.
