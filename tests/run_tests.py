@@ -18,7 +18,8 @@ SIM = os.path.join(BUILD, "obj", "tb_sim")
 JOBS = os.cpu_count() or 1
 RANDOM_TOTAL = 2000
 RANDOM_PASS_RATE = 0.98
-RANDOM_CHUNK = 25
+# One process a random case, so that each starts from its own random state.
+RANDOM_CHUNK = 1
 CLK_NS = 20.345
 
 # Latency targets of the statement of work and the specification, section 13.

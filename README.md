@@ -115,9 +115,6 @@ A line and a reason each. None fails CI.
   only when they contain no DACW (a cut DAC frame must be counted exactly by
   the case); ABORT in the middle of a DAC frame is covered by the directed
   cases `abort_dac` and `dac_vcd`.
-- Random initial state applies to every directed case, but the random
-  programs run 25 to a simulator process, so only the first of each group
-  starts from random flop values.
 - The behavioral ADC's contention and "capture while undriven" checks run in
   every case but have not been seen firing on a planted fault.
 - A frame with no complete byte (CS_n low with no SCK pulse) is specified but
