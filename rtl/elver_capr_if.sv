@@ -4,6 +4,9 @@
 interface elver_capr_if;
   import elver_pkg::*;
   localparam int unsigned LEVEL_W = $clog2(CAP_DEPTH) + 1;
+  // Same-cycle rules: a take without head_valid and a commit without a taken
+  // record are ignored; rewind wins over a take; clear_fifo wins over all.
+  // head_record reads zero while head_valid is low.
   logic               head_valid;
   logic [  REC_W-1:0] head_record;  // VALID and DROPPED flags included
   logic               take;  // only when head_valid
