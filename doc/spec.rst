@@ -296,7 +296,18 @@ L = DAC_FRAME_LEN, bit i (i = 0 is the MSB, d[L-1]):
 
 **CAL on / CAL off** (1 cycle). CAL_EN takes the value on E.
 
+::
+
+   edge       E-1   E     E+1
+   CAL_EN   ______/~~~~~~~~~~~   (CAL on; CAL off falls on E)
+   next                  ^ next instruction issues on E+1
+
 **WAIT n** (n + 1 cycles). No pin effect.
+
+::
+
+   edge       E     E+1  ...  E+n   E+n+1
+   X          [WAIT n.............] next issues on E+n+1
 
 **WAIT_TRIG t**. The trigger is ``trig_i`` through a two-flop synchronizer;
 a rising edge is *detected* in cycle c when the synchronized trigger is high
@@ -305,6 +316,16 @@ c >= E with a detected rising edge and the next instruction issues on c+1.
 With t > 0 and no rising edge detected in cycles E .. E+t-1 it ends in cycle
 E+t-1 and sets the sticky TRIG_TIMEOUT flag on E+t. t = 0 waits forever
 (until ABORT).
+
+::
+
+   edge        1     2     3           (counted from the trig_i rise)
+   trig_i   _/~~~~~~~~~~~~~~~~~~~
+   sync 1     ___/~~~~~~~~~~~~~~~   first synchronizer flop, edge 1
+   sync 2     _________/~~~~~~~~~   second flop, edge 2: rise detected in
+                                    cycle 2
+   next pin   _______________/~~~   next instruction's first pin effect on
+                                    edge 3 (4 for a SEL's OE)
 
 **WAIT_TIME f**. Let fine(c) be the fine time in cycle c. A target is
 *reached* in cycle c when (fine(c) - f) mod 2^16 < 2^15. In cycle E: if
@@ -317,13 +338,30 @@ completes after the coarse increment. A time load while waiting is covered
 by the same rule (the wait ends in the first cycle the loaded time has
 reached the target; it is not LATE).
 
+::
+
+   edge       T     T+1               (fine counter takes f on edge T)
+   fine     ==X f    X====
+   X        [WAIT_TIME..] next issues on T+1
+
 **LOOP n, k** (1 cycle). No pin effect; see section 6.
+
+::
+
+   cycle      E      E+1    ...
+   X          [LOOP] body word (n >= 1) or the word after ENDLOOP (n = 0)
 
 **ENDLOOP** (0 cycles). Never enters X.
 
 **TSTAMP** (2 cycles). Coarse, fine and prescaler of cycle E are latched
 together. A coarse record is pushed in cycle E and a fine record in cycle
 E+1, as one atomic pair (section 8).
+
+::
+
+   cycle      E              E+1             E+2
+   X          [TSTAMP ...........]           next instruction issues
+   push       coarse(E)      fine(E), presc(E)
 
 **CMPW lo / CMPW_HI hi** (2 cycles, one per word). The first word issues on E
 and latches lo; the operand word issues on E+1 and in cycle E+1 compares the
@@ -333,8 +371,21 @@ fail count increments (saturating at 0xFFFF), and if no fail was recorded
 since the flags were last cleared the first-fail PC takes the address of the
 CMPW word. The last-sample register is cleared to 0 by RUN.
 
+::
+
+   cycle      E          E+1          E+2
+   X          [CMPW lo]  [CMPW_HI hi] next instruction issues
+   compare               s vs lo, hi
+   fail_o                             rises on E+2 on a fail
+
 **HALT**. On its issue edge E the pins go to the safe state, ``running_o``
 falls and the state becomes DONE.
+
+::
+
+   edge        E-1   E
+   running_o  ~~~~~~~\______    pins safe and state DONE on E
+   OEs, CAL   ==X====X safe
 
 6. Zero-overhead loops
 ======================
