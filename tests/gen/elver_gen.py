@@ -355,11 +355,9 @@ def legal_case(rng, case):
         else:
             case.host_noise(True, words)
         busy_cycles += case.cycles - before
-    # A cut DAC frame fails the case unless its count is known, so a stop at
-    # a random time only comes in programs without DACW.
-    has_dacw = any(w >> 20 == 6 for w in words)
-    abort_mid = stop < 0.08 and not has_dacw
-    reset_mid = 0.08 <= stop < 0.11 and not has_dacw
+    # A stop at a random time, in programs with and without DACW.
+    abort_mid = stop < 0.08
+    reset_mid = 0.08 <= stop < 0.11
     endless = prog.forever_waits > 0
     if abort_mid or reset_mid:
         idle = rng.randint(1, max(2, t_max))
@@ -379,6 +377,13 @@ def legal_case(rng, case):
         bound = t_max + t_max // 4 + 2000
         case.emit("wait_stop %d" % bound, bound)
     case.frame("status", 12)
+    if (abort_mid or reset_mid) and frames:
+        # The one stop may cut one DAC frame, or none when it falls between
+        # frames or after the HALT. Which frames completed depends on the
+        # stop cycle, so no exact DAC word count is written for such a case;
+        # the bench still matches the design's words and cut frames with the
+        # model's, one for one.
+        case.emit("expect_dac_bad_max 1")
     if reset_mid:
         case.emit("expect_state %d" % ST_IDLE)
         case.emit("expect_err 0 0")

@@ -158,16 +158,19 @@ module tb_top;
   tb_dac #(
       .FRAME_LEN(DAC_FRAME_LEN)
   ) u_dac (
+      .clk_i  (clk_i),
       .clear_i(bench_clear),
       .sdo_i  (dac_sdo),
       .sck_i  (dac_sck),
       .sync_ni(dac_sync_n)
   );
 
-  // Deserializer on the model's predicted DAC pins, for +dac_words.
+  // Deserializer on the model's predicted DAC pins: the words the design's
+  // DAC must receive, compared at the end of each case, and +dac_words.
   tb_dac #(
       .FRAME_LEN(DAC_FRAME_LEN)
   ) u_dac_model (
+      .clk_i  (clk_i),
       .clear_i(bench_clear),
       .sdo_i  (exp_pins[PIN_DAC_SDO]),
       .sck_i  (exp_pins[PIN_DAC_SCK]),
@@ -947,6 +950,18 @@ module tb_top;
         dac_bad_allowed = int'(arg(1));
         check_value("bad DAC frames", arg(1), longint'(u_dac.bad_frames));
       end
+      "expect_dac_bad_max": begin
+        // A stop at a random time may or may not cut a frame: a bound, not a
+        // count. The model's deserializer still fixes the exact count.
+        need_args(1);
+        dac_bad_allowed = int'(arg(1));
+        if (longint'(u_dac.bad_frames) > arg(1)) begin
+          fail_case(
+              $sformatf(
+              "line %0d: bad DAC frames %0d, at most %0d allowed", line_no, u_dac.bad_frames, arg(1)
+              ));
+        end
+      end
       "measure": begin
         need_args(4);
         if (meas_armed)
@@ -1058,6 +1073,44 @@ module tb_top;
     log_event("reset released");
   endtask
 
+  // The design's DAC must receive the model's words one for one: the same
+  // number of complete frames with the same values in order, and the same
+  // number of frames that were not DAC_FRAME_LEN bits.
+  function automatic void compare_dac_words();
+    int unsigned stored;
+    if (u_dac.word_count != u_dac_model.word_count) begin
+      fail_case($sformatf(
+                "DAC received %0d complete words, the model's pins %0d",
+                u_dac.word_count,
+                u_dac_model.word_count
+                ));
+      return;
+    end
+    if (u_dac.bad_frames != u_dac_model.bad_frames
+        || u_dac.last_bad_bits != u_dac_model.last_bad_bits) begin
+      fail_case($sformatf(
+                "DAC received %0d bad frames (last %0d bits), the model's pins %0d (last %0d bits)",
+                u_dac.bad_frames,
+                u_dac.last_bad_bits,
+                u_dac_model.bad_frames,
+                u_dac_model.last_bad_bits
+                ));
+      return;
+    end
+    stored = (u_dac.word_count < u_dac.MAX_WORDS) ? u_dac.word_count : u_dac.MAX_WORDS;
+    for (int unsigned i = 0; i < stored; i++) begin
+      if (u_dac.words[i] !== u_dac_model.words[i]) begin
+        fail_case($sformatf(
+                  "DAC word %0d is 0x%0h, the model's pins give 0x%0h",
+                  i,
+                  u_dac.words[i],
+                  u_dac_model.words[i]
+                  ));
+        return;
+      end
+    end
+  endfunction
+
   task automatic run_case(string path);
     case_name   = base_name(path);
     case_failed = 1'b0;
@@ -1085,6 +1138,7 @@ module tb_top;
                 u_dac.last_bad_bits
                 ));
     end
+    if (!case_failed) compare_dac_words();
     if (!case_failed && u_adc.contention_count != 0) begin
       fail_case($sformatf("ADC bus contention in %0d cycles", u_adc.contention_count));
     end
@@ -1107,8 +1161,8 @@ module tb_top;
       $display("FAIL %s: %s", case_name, fail_reason);
     end else begin
       cases_passed++;
-      $display("PASS %s: %0d cycles, %0d pushes, %0d DAC words", case_name, case_cycle(),
-               pushes_seen, u_dac.word_count);
+      $display("PASS %s: %0d cycles, %0d pushes, %0d DAC words, %0d bad DAC frames", case_name,
+               case_cycle(), pushes_seen, u_dac.word_count, u_dac.bad_frames);
     end
   endtask
 

@@ -61,6 +61,7 @@ Further lines:
 | `expect_rate MIN` | last `stream`: valid records per second, from the first to the last valid record, at least MIN |
 | `expect_dac_word I WORD` | the behavioral DAC's word I of this case |
 | `expect_dac_bad N` | the behavioral DAC has seen N frames that were not DAC_FRAME_LEN bits; the case fails at its end if more were seen than the last such line allowed (default 0) |
+| `expect_dac_bad_max N` | the behavioral DAC has seen at most N frames that were not DAC_FRAME_LEN bits, and the case fails at its end if more were seen; for a stop at a random time, which may or may not cut a frame (the last `expect_dac_bad` or `expect_dac_bad_max` line sets the end-of-case limit) |
 
 `measure NAME REF PINS MAX` arms one latency measurement. It starts at the
 next reference event REF: `run` or `abort` (the last SCK rising edge of that

@@ -73,10 +73,19 @@ samples on each edge.
   edges after a sample-clock rise) finds no source driving the bus in the
   cycle before it. A conversion is forgotten when the model predicts that the
   sequencer has stopped (ABORT or reset cut the SAMPLE).
-- **DAC.** Two deserializers sample SDO on SCK falling edges while SYNC is
+- **DAC.** Two deserializers take SDO on SCK falling edges while SYNC is
   low: one on the design's pins (`expect_dac_*`), one on the model's
-  predicted pins (`+dac_words`). A frame that is not exactly DAC_FRAME_LEN
-  bits fails the case unless `expect_dac_bad` allows it (an ABORT cuts one).
+  predicted pins (`+dac_words`). Both sample their pins once a cycle, in the
+  middle of the cycle, so that an SCK fall and a SYNC rise on the same clock
+  edge (a stop on the edge of a frame's last fall, which the specification
+  leaves undefined) count alike on both: the bit is not taken and the frame
+  is short. A frame that is not exactly DAC_FRAME_LEN bits fails the case
+  unless `expect_dac_bad` (an exact count, for an ABORT at a known time) or
+  `expect_dac_bad_max` (a bound, for a stop at a random time) allows it.
+- **DAC words, end of case.** The design's deserializer must hold the
+  model's words one for one: the same number of complete frames, the same
+  values in order, and the same number of frames that were not
+  DAC_FRAME_LEN bits (with the same bit count in the last of them).
 - **Watchdog.** A case still running 2,000,000 cycles after its reset fails
   (`watchdog N` changes the limit); `wait_stop` has its own limit.
 - A case file that cannot be opened, a line that does not parse, a
