@@ -111,10 +111,10 @@ A line and a reason each. None fails CI.
 - Coverage, mutation and `make pnr` targets (the later CI and release steps of
   the statement of work) are not built yet; no gate-level simulation has been
   run.
-- The random generator stops programs at random times with ABORT or reset
-  only when they contain no DACW (a cut DAC frame must be counted exactly by
-  the case); ABORT in the middle of a DAC frame is covered by the directed
-  cases `abort_dac` and `dac_vcd`.
+- Random stops rarely cut a DAC frame: of the 2,000 random programs, 131 stop
+  a program that sends DAC frames and 8 cut one. ABORT in the middle of a
+  frame and on the edge of its last SCK fall are covered by the directed
+  cases `abort_dac`, `dac_vcd` and `corner_dac_last_fall`.
 - The behavioral ADC's contention and "capture while undriven" checks run in
   every case but have not been seen firing on a planted fault.
 - A frame with no complete byte (CS_n low with no SCK pulse) is specified but
