@@ -72,7 +72,7 @@ final flat ports. On the last run of `make test`:
 | figure | measured | target |
 |---|---|---|
 | RUN to first pin action, first instruction SEL to a channel (OE falls after break-before-make) | 5 cycles, 91.6 ns after the last SCK rise | at most 6 cycles, 122 ns |
-| RUN to first pin action, first instruction SEL HK, SAMPLE, DACW, CAL on, WAIT | 4 cycles | at most 6 cycles |
+| RUN to first pin action, first instruction SEL HK, DACW, CAL on, WAIT (running_o), SAMPLE (no source yet: error_o) | 4 cycles | at most 6 cycles |
 | trig_i rise to first action under WAIT_TRIG (SAMPLE, CAL, DACW next) | 3 cycles | at most 4 |
 | trig_i rise to first action, SEL next | 4 cycles | at most 4 |
 | ABORT to the safe state | 1 edge after the byte is complete (4 after the last SCK rise) | within 2 |
@@ -121,3 +121,5 @@ A line and a reason each. None fails CI.
   not exercised by any case.
 - Some bound assertions have not been seen firing on a planted fault; they are
   listed in `formal/README.md`.
+- The loop-stack checker binds to the fetch unit's internal register names,
+  so renaming them breaks the bind (the build fails; nothing passes silently).
