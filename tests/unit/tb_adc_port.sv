@@ -280,15 +280,18 @@ module tb_adc_port_env
 endmodule
 
 module tb_adc_port;
-  localparam int unsigned CLK_HALF_PS = 10173;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
-
   logic clk;
   logic done_default;
   logic done_short;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  tb_unit_shell #(
+      .NAME("tb_adc_port"),
+      .WATCHDOG_CYCLES(400000)
+  ) u_shell (
+      .clk(clk),
+      .done_a(done_default),
+      .done_b(done_short)
+  );
 
   tb_adc_port_env #(
       .CONV(16),
@@ -306,22 +309,5 @@ module tb_adc_port;
       .clk (clk),
       .done(done_short)
   );
-
-  initial begin
-    fork
-      begin
-        // The environments clear their done flags at time 0.
-        @(posedge clk);
-        wait (done_default === 1'b1 && done_short === 1'b1);
-        $display("PASS tb_adc_port");
-        $finish;
-      end
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $display("FAIL tb_adc_port: watchdog after %0d cycles", WATCHDOG_CYCLES);
-        $fatal(1, "tb_adc_port hung");
-      end
-    join_any
-  end
 
 endmodule

@@ -280,15 +280,18 @@ module tb_dac_ser_env
 endmodule
 
 module tb_dac_ser;
-  localparam int unsigned CLK_HALF_PS = 10173;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
-
   logic clk;
   logic done_default;
   logic done_wide;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  tb_unit_shell #(
+      .NAME("tb_dac_ser"),
+      .WATCHDOG_CYCLES(400000)
+  ) u_shell (
+      .clk(clk),
+      .done_a(done_default),
+      .done_b(done_wide)
+  );
 
   tb_dac_ser_env #(
       .DIV (2),
@@ -307,22 +310,5 @@ module tb_dac_ser;
       .clk (clk),
       .done(done_wide)
   );
-
-  initial begin
-    fork
-      begin
-        // The environments clear their done flags at time 0.
-        @(posedge clk);
-        wait (done_default === 1'b1 && done_wide === 1'b1);
-        $display("PASS tb_dac_ser");
-        $finish;
-      end
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $display("FAIL tb_dac_ser: watchdog after %0d cycles", WATCHDOG_CYCLES);
-        $fatal(1, "tb_dac_ser hung");
-      end
-    join_any
-  end
 
 endmodule

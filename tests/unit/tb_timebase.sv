@@ -167,15 +167,18 @@ module tb_timebase_env
 endmodule
 
 module tb_timebase;
-  localparam int unsigned CLK_HALF_PS = 10173;
-  localparam int unsigned WATCHDOG_CYCLES = 600000;
-
   logic clk;
   logic done_default;
   logic done_fast;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  tb_unit_shell #(
+      .NAME("tb_timebase"),
+      .WATCHDOG_CYCLES(600000)
+  ) u_shell (
+      .clk(clk),
+      .done_a(done_default),
+      .done_b(done_fast)
+  );
 
   tb_timebase_env #(
       .DIV (750),
@@ -196,22 +199,5 @@ module tb_timebase;
       .clk (clk),
       .done(done_fast)
   );
-
-  initial begin
-    fork
-      begin
-        // The environments clear their done flags at time 0.
-        @(posedge clk);
-        wait (done_default === 1'b1 && done_fast === 1'b1);
-        $display("PASS tb_timebase");
-        $finish;
-      end
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $display("FAIL tb_timebase: watchdog after %0d cycles", WATCHDOG_CYCLES);
-        $fatal(1, "tb_timebase hung");
-      end
-    join_any
-  end
 
 endmodule

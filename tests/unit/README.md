@@ -6,6 +6,9 @@ and `NAME.sv` with top module `NAME`. `make test` builds each with Verilator
 and prints `PASS NAME`. A mismatch prints `FAIL NAME:` with the cycle and the
 signal and stops the run; a cycle watchdog fails a hung bench. Stimulus comes
 from `$urandom` on a fixed seed per bench, so every run is the same.
+`tb_unit_shell.sv` (no `.f` of its own, so not a bench) holds the clock,
+completion and watchdog of the benches that run two environments side by
+side (`tb_adc_port`, `tb_dac_ser`, `tb_timebase`).
 
 Expected values come from references written in each bench from the
 elver-seq specification, never from the design.
