@@ -59,31 +59,35 @@ Block diagram
 Units
 -----
 
-=================== ======================================================
-unit                function
-=================== ======================================================
-``elver_pkg``       parameters, opcodes, error codes, record tags, status
-                    layout, types
-``elver_sync``      two-flop synchronizer wrapper (the only one)
-``elver_ram_1r1w``  RAM wrapper: one write port, one synchronous read port
-``elver_spi_slave`` SPI mode 0 bit engine, byte assembly, MISO shifting,
-                    frame start and end, framing error
-``elver_host_ctrl`` host command decoder, status and host sticky flags,
-                    program word writes and reads, RUN, ABORT, time load and
-                    read, capture streaming
-``elver_seq_fetch`` PC, program RAM, written-word and ENDLOOP maps,
-                    predecode, the two-level loop stack, idle prefetch
-``elver_seq_exec``  issue and execution of every instruction, run state,
-                    run-scoped flags, CMPW, CAL_EN, record building and the
-                    only FIFO push
-``elver_adc_port``  output enables with break-before-make, HK_SEL, sample
-                    clock, bus capture
-``elver_dac_ser``   SYNC-framed DAC serializer
-``elver_timebase``  prescaler, fine and coarse counters, atomic load
-``elver_cap_fifo``  64-record capture FIFO, drop-newest, speculative take,
-                    commit and rewind
-``elver_top``       flat ports, instances and interface wiring only
-=================== ======================================================
+===================== ======================================================
+unit                  function
+===================== ======================================================
+``elver_pkg``         parameters, opcodes, error codes, record tags, status
+                      layout, types
+``elver_sync``        two-flop synchronizer wrapper (the only one)
+``elver_ram_1r1w``    RAM wrapper: one write port, one synchronous read port
+``elver_spi_slave``   SPI mode 0 bit engine, byte assembly, MISO shifting,
+                      frame start and end, framing error
+``elver_host_ctrl``   host command decoder, status and host sticky flags,
+                      program word writes and reads, RUN, ABORT, time load and
+                      read, capture streaming
+``elver_seq_fetch``   PC, program RAM, written-word and ENDLOOP maps,
+                      predecode, the two-level loop stack, idle prefetch
+``elver_seq_exec``    issue and execution of every instruction, run state,
+                      run-scoped flags, CMPW, CAL_EN, record building and the
+                      only FIFO push
+``elver_adc_port``    output enables with break-before-make, HK_SEL, sample
+                      clock, bus capture
+``elver_dac_ser``     SYNC-framed DAC serializer
+``elver_timebase``    prescaler, fine and coarse counters, atomic load
+``elver_cap_fifo``    64-record capture FIFO, drop-newest, speculative take,
+                      commit and rewind
+``elver_capr_switch`` capture read owner switch: host streamer or drain
+                      engine
+``elver_core``        every unit above but the SPI slave, wired; command port
+                      and drain read port as interface ports
+``elver_top``         the SPI slave and the core, flat ports, wiring only
+===================== ======================================================
 
 Interfaces between units (SystemVerilog interfaces with modports, one per
 file, ``rtl/elver_*_if.sv``):
@@ -104,13 +108,16 @@ interface          between               carries
 ``elver_dac_if``   seq_exec, dac_ser     frame start and word, safe, busy
 ``elver_time_if``  timebase, users       fine, coarse, prescaler; load
 ``elver_push_if``  seq_exec, cap_fifo    record push, pair first and second
-``elver_capr_if``  cap_fifo, host_ctrl   head, take, commit, rewind, clear,
-                                         level, overflow, dropped count
+``elver_capr_if``  cap_fifo, owner       head, take, commit, rewind, clear,
+                   switch, host_ctrl,    level, overflow, dropped count,
+                   drain engine          pending, flush
 ================== ===================== ===================================
 
-The command port is transport independent: a later JTAG front end drives the
-same ``elver_cmd_if``. The capture read port is the one a later AHB burst
-drain engine uses.
+The command port is transport independent: the JTAG front end drives the
+same ``elver_cmd_if`` in the system top, through a command-port arbiter that
+reports a refused frame on the port's ``refused`` pulse (section 12). The
+capture read port reaches the FIFO through the owner switch (section 8); its
+drain side is the port of the AHB drain engine and is idle in ``elver_top``.
 
 2. Conventions
 ==============
@@ -574,6 +581,15 @@ FIFO
   fine record with the rest of the FIFO.
 * A record pushed in cycle c can be taken from cycle c+2 on (the head of the
   FIFO is first-word-fall-through from a synchronous RAM).
+* Owner switch: the read side belongs to the host streamer (after reset) or
+  to a drain engine, on the request of a register of the drain engine. The
+  owner changes on an edge after a cycle in which no record is taken and
+  uncommitted (``pending`` low) and the owner does not take. The reader that
+  does not own the FIFO sees it empty (head not valid, record zero), so host
+  streaming then sends all-zero records; its take, commit and rewind are
+  ignored. Level, overflow, dropped count and ``flush`` (a CLEAR_FIFO in this
+  cycle: every taken record is gone) reach both readers; the clears come from
+  the host controller only. In ``elver_top`` the host always owns the FIFO.
 * Read side: *take* reads the head and advances a speculative read pointer;
   *commit* removes the oldest taken record; *rewind* returns the read
   pointer to the oldest uncommitted record; *clear* empties the FIFO (a push
@@ -713,7 +729,7 @@ bits  meaning
 [3]   FAIL
 [2]   OVERFLOW
 [1]   LATE or TRIG_TIMEOUT
-[0]   FRAMING, BUSY or BAD_CMD
+[0]   FRAMING, BUSY, BAD_CMD or COLLISION
 ===== =======================================================
 
 The summary is sampled in the cycle in which its byte is loaded for sending.
@@ -761,7 +777,7 @@ effect appears on the next edge. In detail:
 * **LOAD_TIME**: section 11. Allowed at any time.
 * **STREAM**: see below.
 * **CLEAR_FLAGS**: clears the sticky FAIL, LATE, TRIG_TIMEOUT, OVERFLOW,
-  FRAMING, BUSY and BAD_CMD flags, the dropped count, the fail count and the
+  FRAMING, BUSY, BAD_CMD and COLLISION flags, the dropped count, the fail count and the
   first-fail PC. The state and the error code stay.
 * **CLEAR_FIFO**: empties the FIFO (section 8). Allowed at any time.
 * Unknown code: the sticky BAD_CMD flag is set; the frame is ignored.
@@ -772,6 +788,11 @@ discarded and sets FRAMING. A CS release mid-byte discards any command not
 yet acted on and sets FRAMING.
 
 A frame with no complete byte that ends at a byte boundary is ignored.
+
+COLLISION is set in the cycle after a ``refused`` pulse on the command port:
+a command-port arbiter refused a frame started on a second transport while
+another frame owned the port. A lone front end (``elver_top``) never
+refuses, so there the flag stays clear.
 
 Flag updates: a flag set by an event in the same cycle as a clear stays set;
 a counter cleared in the cycle of an event becomes 1 (clear first, then the
@@ -787,7 +808,7 @@ byte  content
 1     [3:0] error code
 2     [6:0] error PC
 3     sticky flags: [0] FAIL, [1] LATE, [2] TRIG_TIMEOUT, [3] OVERFLOW,
-      [4] FRAMING, [5] BUSY, [6] BAD_CMD
+      [4] FRAMING, [5] BUSY, [6] BAD_CMD, [7] COLLISION
 4     [6:0] FIFO level
 5, 6  dropped count [15:8], [7:0]
 7, 8  fail count [15:8], [7:0]

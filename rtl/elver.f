@@ -18,4 +18,6 @@ rtl/elver_adc_port.sv
 rtl/elver_dac_ser.sv
 rtl/elver_timebase.sv
 rtl/elver_cap_fifo.sv
+rtl/elver_capr_switch.sv
+rtl/elver_core.sv
 rtl/elver_top.sv

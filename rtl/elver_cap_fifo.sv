@@ -148,6 +148,8 @@ module elver_cap_fifo
   assign capr.level         = level_q;
   assign capr.overflow      = overflow_q;
   assign capr.dropped_count = dropped_count_q;
+  assign capr.pending       = rd_ptr_q != cm_ptr_q;
+  assign capr.flush         = capr.clear_fifo;
   assign cap_avail_o        = cap_avail_q;
 
 endmodule

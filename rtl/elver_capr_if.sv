@@ -1,6 +1,6 @@
 // Capture FIFO read side: first-word-fall-through head with speculative
-// take, commit and rewind. The SPI streamer uses it today, an AHB drain
-// engine later.
+// take, commit and rewind. Used by the host streamer and by a drain engine,
+// through the capture read owner switch of the core.
 interface elver_capr_if;
   import elver_pkg::*;
   localparam int unsigned LEVEL_W = $clog2(CAP_DEPTH) + 1;
@@ -17,6 +17,8 @@ interface elver_capr_if;
   logic [LEVEL_W-1:0] level;  // committed occupancy
   logic               overflow;  // sticky
   logic [COUNT_W-1:0] dropped_count;  // saturating
+  logic               pending;  // a taken record is not yet committed
+  logic               flush;  // clear_fifo of this cycle: taken records go
 
   modport fifo(
       output head_valid,
@@ -28,7 +30,9 @@ interface elver_capr_if;
       input clear_flags,
       output level,
       output overflow,
-      output dropped_count
+      output dropped_count,
+      output pending,
+      output flush
   );
 
   modport reader(
@@ -41,6 +45,8 @@ interface elver_capr_if;
       output clear_flags,
       input level,
       input overflow,
-      input dropped_count
+      input dropped_count,
+      input pending,
+      input flush
   );
 endinterface

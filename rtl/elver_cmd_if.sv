@@ -17,6 +17,9 @@ interface elver_cmd_if;
   // mid-byte (frame_error).
   logic       frame_end;
   logic       frame_error;
+  // A frame started on another transport was refused by a command-port
+  // arbiter (one-cycle pulse; a lone front end ties it low).
+  logic       refused;
 
   modport front(
       output frame_start,
@@ -25,7 +28,8 @@ interface elver_cmd_if;
       output rx_valid,
       output rx_byte,
       output frame_end,
-      output frame_error
+      output frame_error,
+      output refused
   );
 
   modport host(
@@ -35,6 +39,7 @@ interface elver_cmd_if;
       input rx_valid,
       input rx_byte,
       input frame_end,
-      input frame_error
+      input frame_error,
+      input refused
   );
 endinterface

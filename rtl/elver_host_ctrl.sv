@@ -62,6 +62,7 @@ module elver_host_ctrl
   logic                 framing_q;
   logic                 busy_q;
   logic                 bad_cmd_q;
+  logic                 collision_q;
   logic [   RESP_W-1:0] resp_q;
   logic [    PAY_W-1:0] pay_q;
 
@@ -244,10 +245,12 @@ module elver_host_ctrl
       framing_q <= 1'b0;
       busy_q    <= 1'b0;
       bad_cmd_q <= 1'b0;
+      collision_q <= 1'b0;
     end else begin
       framing_q <= (framing_q & ~cmd_clear_flags) | framing_set;
       busy_q    <= (busy_q & ~cmd_clear_flags) | busy_set;
       bad_cmd_q <= (bad_cmd_q & ~cmd_clear_flags) | bad_cmd_set;
+      collision_q <= (collision_q & ~cmd_clear_flags) | cmd.refused;
     end
   end
 
@@ -261,6 +264,7 @@ module elver_host_ctrl
     flags_byte[FLAG_FRAMING]      = framing_q;
     flags_byte[FLAG_BUSY]         = busy_q;
     flags_byte[FLAG_BAD_CMD]      = bad_cmd_q;
+    flags_byte[FLAG_COLLISION]    = collision_q;
   end
 
   always_comb begin
@@ -270,7 +274,7 @@ module elver_host_ctrl
     summary[SUM_FAIL]                      = ctrl.fail_flag;
     summary[SUM_OVERFLOW]                  = capr.overflow;
     summary[SUM_TIMING]                    = ctrl.late_flag | ctrl.trig_timeout_flag;
-    summary[SUM_HOST_ERR]                  = framing_q | busy_q | bad_cmd_q;
+    summary[SUM_HOST_ERR]                  = framing_q | busy_q | bad_cmd_q | collision_q;
   end
 
   // Status register bytes 0..9, byte 0 in the top byte of the shifter.

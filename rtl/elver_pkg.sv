@@ -143,6 +143,8 @@ package elver_pkg;
   localparam int unsigned FLAG_FRAMING = 4;
   localparam int unsigned FLAG_BUSY = 5;
   localparam int unsigned FLAG_BAD_CMD = 6;
+  // A frame refused by a command-port arbiter (system top only).
+  localparam int unsigned FLAG_COLLISION = 7;
 
   // Status summary byte, sent in frame bytes 0 and 1.
   localparam int unsigned SUM_STATE_LSB = 5;

@@ -84,6 +84,8 @@ module elver_spi_slave (
   assign cmd.frame_error = cs_rise & (bit_count_q != BIT_FIRST);
   assign cmd.rx_valid = rx_valid_q;
   assign cmd.rx_byte = rx_byte_q;
+  // A lone SPI front end never refuses a frame.
+  assign cmd.refused = 1'b0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

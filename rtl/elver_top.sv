@@ -1,4 +1,5 @@
-// elver-seq top level: flat ports, unit instances and interface wiring only.
+// elver-seq top level: the SPI slave front end and the sequencer core, with
+// flat ports. The capture drain port is unused here: the host owns the FIFO.
 module elver_top
   import elver_pkg::*;
 #(
@@ -36,14 +37,16 @@ module elver_top
 );
 
   elver_cmd_if cmd_bus ();
-  elver_prog_if prog_bus ();
-  elver_ctrl_if ctrl_bus ();
-  elver_instr_if instr_bus ();
-  elver_adc_if adc_bus ();
-  elver_dac_if dac_bus ();
-  elver_time_if time_bus ();
-  elver_push_if push_bus ();
-  elver_capr_if capr_bus ();
+  elver_capr_if drain_bus ();
+  logic drain_owner;
+
+  // No drain engine: its read handshakes stay idle and the host keeps the
+  // FIFO; the owner output and the drain-side head are unused.
+  assign drain_bus.take = 1'b0;
+  assign drain_bus.commit = 1'b0;
+  assign drain_bus.rewind = 1'b0;
+  assign drain_bus.clear_fifo = 1'b0;
+  assign drain_bus.clear_flags = 1'b0;
 
   elver_spi_slave u_spi_slave (
       .clk_i        (clk_i),
@@ -56,85 +59,32 @@ module elver_top
       .cmd          (cmd_bus.front)
   );
 
-  elver_host_ctrl u_host_ctrl (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .cmd   (cmd_bus.host),
-      .prog  (prog_bus.host),
-      .ctrl  (ctrl_bus.host),
-      .tbase (time_bus.host),
-      .capr  (capr_bus.reader)
-  );
-
-  // The DACW reserved-bit check depends on the frame length.
-  elver_seq_fetch #(
-      .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P)
-  ) u_seq_fetch (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .prog  (prog_bus.mem),
-      .instr (instr_bus.fetch)
-  );
-
-  elver_seq_exec #(
+  elver_core #(
       .CONV_CYCLES_P  (CONV_CYCLES_P),
       .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P),
-      .DAC_DIV_P      (DAC_DIV_P)
-  ) u_seq_exec (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .trig_i      (trig_i),
-      .instr       (instr_bus.exec),
-      .ctrl        (ctrl_bus.core),
-      .adc         (adc_bus.ctrl),
-      .dac         (dac_bus.ctrl),
-      .tbase       (time_bus.user),
-      .push        (push_bus.src),
-      .running_o   (running_o),
-      .error_o     (error_o),
-      .fail_o      (fail_o),
-      .dac_cal_en_o(dac_cal_en_o)
-  );
-
-  elver_adc_port #(
-      .CONV_CYCLES_P(CONV_CYCLES_P)
-  ) u_adc_port (
+      .DAC_DIV_P      (DAC_DIV_P),
+      .FINE_DIV_P     (FINE_DIV_P)
+  ) u_core (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .adc          (adc_bus.port),
+      .cmd          (cmd_bus.host),
+      .drain        (drain_bus.fifo),
+      .drain_req_i  (1'b0),
+      .drain_owner_o(drain_owner),
+      .trig_i       (trig_i),
       .adc_data_i   (adc_data_i),
       .adc_oeb_ch_no(adc_oeb_ch_no),
       .adc_oeb_hk_no(adc_oeb_hk_no),
       .adc_hk_sel_o (adc_hk_sel_o),
-      .adc_smpclk_o (adc_smpclk_o)
-  );
-
-  elver_dac_ser #(
-      .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P),
-      .DAC_DIV_P      (DAC_DIV_P)
-  ) u_dac_ser (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .dac        (dac_bus.ser),
-      .dac_sdo_o  (dac_sdo_o),
-      .dac_sck_o  (dac_sck_o),
-      .dac_sync_no(dac_sync_no)
-  );
-
-  elver_timebase #(
-      .FINE_DIV_P(FINE_DIV_P)
-  ) u_timebase (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .tbase (time_bus.src)
-  );
-
-  elver_cap_fifo u_cap_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push       (push_bus.sink),
-      .capr       (capr_bus.fifo),
-      .cap_avail_o(cap_avail_o)
+      .adc_smpclk_o (adc_smpclk_o),
+      .dac_sdo_o    (dac_sdo_o),
+      .dac_sck_o    (dac_sck_o),
+      .dac_sync_no  (dac_sync_no),
+      .dac_cal_en_o (dac_cal_en_o),
+      .running_o    (running_o),
+      .error_o      (error_o),
+      .fail_o       (fail_o),
+      .cap_avail_o  (cap_avail_o)
   );
 
 endmodule

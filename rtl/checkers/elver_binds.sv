@@ -1,6 +1,6 @@
 // Attaches the elver-seq checkers to the design: the top-level checker reads
 // the flat pins and interface signals, the fetch checker its loop stack.
-bind elver_top elver_top_chk u_top_chk (
+bind elver_core elver_top_chk u_top_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .adc_oeb_ch_no         (adc_oeb_ch_no),
@@ -37,11 +37,11 @@ bind elver_top elver_top_chk u_top_chk (
     .capr_clear_flags      (capr_bus.clear_flags),
     .capr_level            (capr_bus.level),
     .capr_overflow         (capr_bus.overflow),
-    .cmd_frame_start       (cmd_bus.frame_start),
-    .cmd_tx_load           (cmd_bus.tx_load),
-    .cmd_rx_valid          (cmd_bus.rx_valid),
-    .cmd_frame_end         (cmd_bus.frame_end),
-    .cmd_frame_error       (cmd_bus.frame_error),
+    .cmd_frame_start       (cmd.frame_start),
+    .cmd_tx_load           (cmd.tx_load),
+    .cmd_rx_valid          (cmd.rx_valid),
+    .cmd_frame_end         (cmd.frame_end),
+    .cmd_frame_error       (cmd.frame_error),
     .adc_sel_req           (adc_bus.sel_req),
     .adc_sel_src           (adc_bus.sel_src),
     .adc_sample_req        (adc_bus.sample_req),

@@ -11,3 +11,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/elver_dac_if.sv" -match "*'busy'*"
 // abort is the host command's name in the specification; Verilator renames
 // the symbol in the C++ it generates, so the clash is harmless.
 lint_off -rule SYMRSVDWORD -file "*/elver_ctrl_if.sv" -match "*'abort'*"
+
+
+// elver_top has no drain engine: the owner output of the capture read switch
+// is left unread there (the system top reads it).
+lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'drain_owner'*"

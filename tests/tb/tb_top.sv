@@ -314,26 +314,26 @@ module tb_top;
           break;
         end
       end
-      act_pair = u_dut.push_bus.pair_first ? 1 : (u_dut.push_bus.pair_second ? 2 : 0);
-      if (!case_failed && (u_dut.push_bus.push !== (exp_push != 0))) begin
+      act_pair = u_dut.u_core.push_bus.pair_first ? 1 : (u_dut.u_core.push_bus.pair_second ? 2 : 0);
+      if (!case_failed && (u_dut.u_core.push_bus.push !== (exp_push != 0))) begin
         fail_case($sformatf(
                   "cycle %0d push expected %0d actual %0b",
                   case_cycle(),
                   exp_push != 0,
-                  u_dut.push_bus.push
+                  u_dut.u_core.push_bus.push
                   ));
       end else if (!case_failed && exp_push != 0) begin
         pushes_seen++;
-        if (u_dut.push_bus.tag !== exp_tag[TAG_W-1:0]
-            || u_dut.push_bus.payload !== exp_payload[PAYLOAD_W-1:0] || act_pair != exp_pair) begin
+        if (u_dut.u_core.push_bus.tag !== exp_tag[TAG_W-1:0]
+            || u_dut.u_core.push_bus.payload !== exp_payload[PAYLOAD_W-1:0] || act_pair != exp_pair) begin
           fail_case($sformatf(
                     "cycle %0d push record expected tag %0d payload 0x%08h pair %0d actual tag %0d payload 0x%08h pair %0d",
                     case_cycle(),
                     exp_tag,
                     exp_payload,
                     exp_pair,
-                    u_dut.push_bus.tag,
-                    u_dut.push_bus.payload,
+                    u_dut.u_core.push_bus.tag,
+                    u_dut.u_core.push_bus.payload,
                     act_pair
                     ));
         end
