@@ -1,5 +1,6 @@
 # elver-seq checks: lint, test, elab (per landing), formal, synth (to
-# floorplan), clean. All output goes under build/ or, for the OpenROAD flow,
+# floorplan), clean. Lint and elab cover the sequencer, each companion block
+# alone and the system top. All output goes under build/ or, for the OpenROAD flow,
 # under FLOW_WORK outside the repository.
 
 SHELL := bash
@@ -23,10 +24,18 @@ lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module elver_drain_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
+	  -f rtl/drain/drain.f
+	verilator --lint-only -Wall --top-module elver_jtag_top rtl/lint/verilator.vlt -f rtl/jtag/jtag.f
+	verilator --lint-only -Wall --top-module elver_sys_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
+	  -f rtl/sys/sys.f
 
 # The checkers are linted with the design they bind to.
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_F) $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
+	slang --top elver_drain_top -Werror -f rtl/drain/drain.f
+	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f
+	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F)
 
 # verible-verilog-format checks one file at a time; report every offender.
 lint-format:
@@ -40,6 +49,9 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -s rtl/lint/elab.ys
+	yosys -q -l $(BUILD)/elab/elab_drain.log -s rtl/lint/elab_drain.ys
+	yosys -q -l $(BUILD)/elab/elab_jtag.log -s rtl/lint/elab_jtag.ys
+	yosys -q -l $(BUILD)/elab/elab_sys.log -s rtl/lint/elab_sys.ys
 
 formal:
 	@sbys=$$(ls formal/*.sby 2>/dev/null) || { echo "no formal/*.sby" >&2; exit 1; }; \
