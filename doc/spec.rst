@@ -179,8 +179,10 @@ ADC's conversion and output-enable time until the capture edge (section 9).
 =============
 
 Parameters are localparams of ``elver_pkg`` and module parameters of the
-units that use them, defaulting to the package values. Only the defaults are
-verified.
+units that use them, defaulting to the package values. The top-level tests
+run at the defaults and at two other sets: CONV_CYCLES 8, DAC_FRAME_LEN 20,
+DAC_DIV 4 (FINE_DIV 750), and DAC_FRAME_LEN 12, FINE_DIV 5 (CONV_CYCLES 16,
+DAC_DIV 2). CAP_DEPTH runs at its default only.
 
 ================= ======= ================ =================================
 parameter         default legal range      meaning

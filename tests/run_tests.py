@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""elver-seq test runner: builds the top-level bench once, then runs the model
-self-test, the directed cases, the latency figures and the random cases."""
+"""elver-seq test runner: builds the top-level bench at the default parameters
+and at two other parameter sets, then runs the model self-test, the unit
+benches, the directed cases, the latency figures and the random cases."""
 
+import argparse
 import concurrent.futures
 import glob
 import importlib.util
@@ -22,7 +24,43 @@ RANDOM_PASS_RATE = 0.98
 RANDOM_CHUNK = 1
 CLK_NS = 20.345
 
-# Latency targets of the statement of work and the specification, section 13.
+# Two parameter sets other than the defaults, inside the specification's legal
+# ranges (section 4 "Parameters"). The bench is built once per set; each runs
+# the directed cases that apply and RANDOM_PER_SET random programs on its own
+# named seed, generated for its parameters.
+PARAM_SETS = {
+    "set_a": {"params": {"CONV_CYCLES": 8, "DAC_FRAME_LEN": 20, "DAC_DIV": 4, "FINE_DIV": 750},
+              "seeds": {"echo": 5}},
+    # A fine tick every 5 cycles: the fine time wraps into the coarse count fast.
+    "set_b": {"params": {"CONV_CYCLES": 16, "DAC_FRAME_LEN": 12, "DAC_DIV": 2, "FINE_DIV": 5},
+              "seeds": {"foxtrot": 6}},
+}
+RANDOM_PER_SET = 500
+# Directed cases not run at the other parameter sets, with the reason: their
+# expectations (cycle counts, DAC words, capture timing) are written for the
+# default parameters.
+EXCLUDED_AT_SETS = {
+    "abort_dac": (("set_a", "set_b"), "ABORT timed inside a 36-cycle DACW, 16-bit DAC words"),
+    "abort_sample": (("set_a",), "ABORTs timed inside 17-cycle SAMPLEs, FIFO level expected"),
+    "corner_dac_last_fall": (("set_b",), "16-bit DAC words, ABORT on a 16-bit frame's last fall"),
+    "corner_fifo_full_commit": (("set_a",), "push and commit in a cycle timed by 17-cycle SAMPLEs"),
+    "corner_loop_cmpw": (("set_b",), "fine time and prescaler expected at 750 cycles a tick"),
+    "corner_spi_odd": (("set_b",), "READ_TIME fine expected within a tick at 750 cycles a tick"),
+    "corner_stream_take": (("set_a",), "stream take timed against a 17-cycle SAMPLE's push"),
+    "corner_wait_time": (("set_b",), "WAIT_TIME targets and waits at 750 cycles a tick"),
+    "cov_abort_kinds": (("set_b",), "its DACW word 0x1234 has a reserved bit at a 12-bit frame"),
+    "cov_cs_release": (("set_b",), "READ_TIME fine expected within 256 ticks at 750 cycles a tick"),
+    "cov_wait_time_edges": (("set_b",), "fine times expected with RUN inside one 750-cycle tick"),
+    "dac_frames": (("set_a", "set_b"), "16-bit DAC words, wait_stop bounds of 36-cycle DACWs"),
+    "dac_vcd": (("set_a", "set_b"), "16-bit DAC words, ABORT timed inside a 36-cycle DACW"),
+    "framing": (("set_b",), "READ_TIME fine expected within 16 ticks at 750 cycles a tick"),
+    "latency": (("set_b",), "its DACW word 0x1234 has a reserved bit at a 12-bit frame"),
+    "reset_op": (("set_b",), "its DACW word 0xF00F has reserved bits at a 12-bit frame"),
+    "tstamp": (("set_b",), "time stamp payloads expected at 750 cycles a tick"),
+    "wait_time": (("set_b",), "WAIT_TIME targets (LATE or not) at 750 cycles a tick"),
+}
+
+# Latency targets of the specification, section 13 "Latency budgets".
 # ABORT: the byte cycle is edge 3 after the last SCK rise, and the safe state
 # is due at most 2 edges after it.
 LATENCY_LIMITS = {
@@ -51,7 +89,9 @@ def read_filelist(path):
                 if line.strip() and not line.startswith("//")]
 
 
-def build():
+def build(obj="obj", params=None, jobs=None):
+    """Builds the bench into BUILD/obj; params overrides the design parameters
+    (tb_top's CONV_CYCLES_P and so on); jobs defaults to JOBS."""
     os.makedirs(BUILD, exist_ok=True)
     sources = read_filelist(os.path.join(ROOT, "rtl", "elver.f"))
     checkers = os.path.join(ROOT, "rtl", "checkers", "checkers.f")
@@ -62,16 +102,18 @@ def build():
     missing = [s for s in sources if not os.path.exists(s)]
     if missing:
         return "missing sources: " + " ".join(os.path.relpath(m, ROOT) for m in missing)
-    cmd = ["verilator", "--binary", "--timing", "-j", str(JOBS), "--top-module", "tb_top",
+    overrides = ["-G%s_P=%d" % item for item in sorted((params or {}).items())]
+    cmd = ["verilator", "--binary", "--timing", "-j", str(jobs or JOBS), "--top-module", "tb_top",
            "--timescale", "1ps/1ps", "--x-initial", "unique", "--x-assign", "unique",
            "--assert", "--no-sched-zero-delay", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-CFLAGS", "-O2", "-CFLAGS", "-I" + os.path.join(ROOT, "tests", "model"),
            "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2",
-           "-Mdir", os.path.join(BUILD, "obj"), "-o", "tb_sim"] + sources
-    with open(os.path.join(BUILD, "build.log"), "w", encoding="utf-8") as log:
+           "-Mdir", os.path.join(BUILD, obj), "-o", "tb_sim"] + overrides + sources
+    log_path = os.path.join(BUILD, "build_%s.log" % obj if params else "build.log")
+    with open(log_path, "w", encoding="utf-8") as log:
         proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
-    if proc.returncode != 0 or not os.path.exists(SIM):
-        with open(os.path.join(BUILD, "build.log"), encoding="utf-8") as log:
+    if proc.returncode != 0 or not os.path.exists(os.path.join(BUILD, obj, "tb_sim")):
+        with open(log_path, encoding="utf-8") as log:
             tail = [l for l in log.read().splitlines() if "%Error" in l][:10]
         return "verilator build failed:\n  " + "\n  ".join(tail)
     return None
@@ -141,7 +183,7 @@ def run_units():
 def run_list(args):
     """Runs case files in one simulator process; a crash ends the process, so
     the cases after the crashed one are run again in a new process."""
-    tag, paths, seed, extra = args
+    tag, paths, seed, extra, sim = args
     outcome = {}
     output = []
     pending = list(paths)
@@ -150,7 +192,7 @@ def run_list(args):
         list_file = os.path.join(BUILD, "lists", "%s_%d.txt" % (tag, attempt))
         with open(list_file, "w", encoding="ascii") as flist:
             flist.write("\n".join(pending) + "\n")
-        cmd = [SIM, "+list=" + list_file, "+verilator+rand+reset+2",
+        cmd = [sim, "+list=" + list_file, "+verilator+rand+reset+2",
                "+verilator+seed+%d" % (seed + attempt)] + extra
         try:
             proc = subprocess.run(cmd, capture_output=True, text=True, check=False, timeout=600)
@@ -184,13 +226,13 @@ def run_list(args):
     return outcome, "\n".join(output)
 
 
-def run_cases(tag, paths, chunk, extra_for=None):
+def run_cases(tag, paths, chunk, extra_for=None, sim=None):
     os.makedirs(os.path.join(BUILD, "lists"), exist_ok=True)
     jobs = []
     for index in range(0, len(paths), chunk):
         part = paths[index:index + chunk]
         extra = extra_for(part) if extra_for else []
-        jobs.append(("%s%d" % (tag, index), part, 1000 + index, extra))
+        jobs.append(("%s%d" % (tag, index), part, 1000 + index, extra, sim or SIM))
     outcome = {}
     logs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
@@ -234,19 +276,66 @@ def check_latency(log_text):
     return problems
 
 
+PARTS = ("selftest", "units", "directed", "random", "sets")
+
+
 def main():
+    global BUILD, SIM, JOBS
+    parser = argparse.ArgumentParser(description="Runs the elver-seq tests; ends with "
+                                     "'N passed, N failed' and exits non-zero on a failure.")
+    parser.add_argument("--only", action="append", choices=PARTS,
+                        help="run only this part (repeatable; default all): %s" % ", ".join(PARTS))
+    parser.add_argument("--build-dir", help="build folder (default build/test)")
+    parser.add_argument("--jobs", type=int, help="parallel builds and simulations (default: cores)")
+    args = parser.parse_args()
+    if args.jobs:
+        JOBS = max(1, args.jobs)
+    if args.build_dir:
+        BUILD = os.path.abspath(args.build_dir)
+        SIM = os.path.join(BUILD, "obj", "tb_sim")
+    parts = set(args.only or PARTS)
+
     phase("building the bench")
-    error = build()
+    wanted = []
+    if parts & {"directed", "random"}:
+        wanted.append(("obj", None))
+    if "sets" in parts:
+        wanted += [("obj_" + name, setup["params"]) for name, setup in PARAM_SETS.items()]
+    errors = {}
+    if wanted:
+        # The builds share the cores; each gets its part.
+        jobs_each = max(1, JOBS // len(wanted))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(wanted)) as pool:
+            errors = dict(zip((obj for obj, _ in wanted),
+                              pool.map(lambda item: build(item[0], item[1], jobs_each), wanted)))
     cases = sorted(glob.glob(os.path.join(ROOT, "tests", "cases", "*.case")))
-    if error:
-        report("build", False, error)
+    if "selftest" in parts:
+        phase("model self-test")
+        model_selftest()
+    if "units" in parts:
+        phase("unit benches")
+        run_units()
+    if parts & {"directed", "random"} and errors.get("obj"):
+        report("build", False, errors["obj"])
         for path in cases:
             report(os.path.splitext(os.path.basename(path))[0], False, "not run: no build")
-        return finish()
-    phase("model self-test")
-    model_selftest()
-    phase("unit benches")
-    run_units()
+        if "random" in parts:
+            report("random", False, "not run: no build")
+        parts -= {"directed", "random"}
+    if "directed" in parts:
+        run_directed(cases)
+    if "random" in parts:
+        phase("random cases")
+        run_random()
+    if "sets" in parts:
+        run_param_sets(cases, errors)
+    phase("done")
+    return finish()
+
+
+def run_directed(cases):
+    """Every directed case at the default parameters, the latency figures and
+    the sigrok decode of the DAC case's VCD."""
     phase("directed cases")
 
     vcd_dir = os.path.join(BUILD, "vcd")
@@ -284,10 +373,43 @@ def main():
         detail = lines[-1] if lines else "no output"
         report("sigrok_dac", proc.returncode == 0, re.sub(r"^(PASS|FAIL) sigrok_dac: ", "", detail))
 
-    phase("random cases")
-    run_random()
-    phase("done")
-    return finish()
+
+def run_param_sets(cases, errors):
+    """At each other parameter set: the directed cases that apply, then its
+    random programs; every case compared with the model on every cycle."""
+    for name, setup in PARAM_SETS.items():
+        params = setup["params"]
+        phase("%s: %s" % (name, ", ".join("%s %d" % item for item in params.items())))
+        if errors.get("obj_" + name):
+            report("build_" + name, False, errors["obj_" + name])
+            report("directed_" + name, False, "not run: no build")
+            report("random_" + name, False, "not run: no build")
+            continue
+        sim = os.path.join(BUILD, "obj_" + name, "tb_sim")
+        run = []
+        for path in cases:
+            case = os.path.splitext(os.path.basename(path))[0]
+            sets, reason = EXCLUDED_AT_SETS.get(case, ((), ""))
+            if name in sets:
+                print("  not run at %s: %s (%s)" % (name, case, reason))
+            else:
+                run.append(path)
+        outcome, logs = run_cases(name + "_directed", run, 1, sim=sim)
+        passed = 0
+        for path in run:
+            case = os.path.splitext(os.path.basename(path))[0]
+            ok, detail = outcome.get(case, (False, "no result"))
+            passed += ok
+            if not ok:
+                print(first_failure(logs.get(case, ""), case))
+                print("MISS %s at %s: %s" % (case, name, detail))
+        report("directed_" + name, passed == len(run) and bool(run),
+               "%d of %d directed cases pass, %d not run (default timing)"
+               % (passed, len(run), len(cases) - len(run)))
+        gen_args = ["--conv-cycles", str(params["CONV_CYCLES"]),
+                    "--dac-frame-len", str(params["DAC_FRAME_LEN"]),
+                    "--dac-div", str(params["DAC_DIV"]), "--fine-div", str(params["FINE_DIV"])]
+        run_random("random_" + name, setup["seeds"], RANDOM_PER_SET, sim, gen_args)
 
 
 def first_failure(text, name):
@@ -304,37 +426,40 @@ def first_failure(text, name):
     return "  (no mismatch report from the bench)"
 
 
-def run_random():
+def run_random(label="random", seeds=None, total=RANDOM_TOTAL, sim=None, gen_args=()):
+    """total random programs over the named seeds (the generator's own at the
+    default parameters), written to BUILD/<label>/ and run on sim."""
     gen = os.path.join(ROOT, "tests", "gen", "elver_gen.py")
     if not os.path.exists(gen):
-        report("random", False, "tests/gen/elver_gen.py is missing")
+        report(label, False, "tests/gen/elver_gen.py is missing")
         return
-    try:
-        spec = importlib.util.spec_from_file_location("elver_gen", gen)
-        module = importlib.util.module_from_spec(spec)
-        spec.loader.exec_module(module)
-        seeds = module.SEEDS
-        seeds = dict(seeds) if isinstance(seeds, dict) else {str(s): s for s in seeds}
-    except Exception as exc:  # a generator that cannot be read is a failed check
-        report("random", False, "cannot read the generator's seeds: %s" % exc)
-        return
-    out = os.path.join(BUILD, "random")
+    if seeds is None:
+        try:
+            spec = importlib.util.spec_from_file_location("elver_gen", gen)
+            module = importlib.util.module_from_spec(spec)
+            spec.loader.exec_module(module)
+            seeds = module.SEEDS
+            seeds = dict(seeds) if isinstance(seeds, dict) else {str(s): s for s in seeds}
+        except Exception as exc:  # a generator that cannot be read is a failed check
+            report(label, False, "cannot read the generator's seeds: %s" % exc)
+            return
+    out = os.path.join(BUILD, label)
     shutil.rmtree(out, ignore_errors=True)
-    per_seed = RANDOM_TOTAL // len(seeds)
+    per_seed = total // len(seeds)
     for index, (name, seed) in enumerate(seeds.items()):
-        count = per_seed + (RANDOM_TOTAL - per_seed * len(seeds) if index == 0 else 0)
+        count = per_seed + (total - per_seed * len(seeds) if index == 0 else 0)
         proc = subprocess.run([sys.executable, gen, "--seed", str(seed), "--count", str(count),
-                               "--out", os.path.join(out, name)],
+                               "--out", os.path.join(out, name)] + list(gen_args),
                               capture_output=True, text=True, check=False)
         if proc.returncode != 0:
-            report("random", False, "generator failed on seed %s: %s"
+            report(label, False, "generator failed on seed %s: %s"
                    % (name, proc.stderr.strip().splitlines()[-1:]))
             return
     paths = sorted(glob.glob(os.path.join(out, "*", "*.case")))
-    if len(paths) < RANDOM_TOTAL:
-        report("random", False, "generator wrote %d cases, %d wanted" % (len(paths), RANDOM_TOTAL))
+    if len(paths) < total:
+        report(label, False, "generator wrote %d cases, %d wanted" % (len(paths), total))
         return
-    outcome, logs = run_cases("random", paths, RANDOM_CHUNK)
+    outcome, logs = run_cases(label, paths, RANDOM_CHUNK, sim=sim)
     passed = 0
     for path in paths:
         name = os.path.splitext(os.path.basename(path))[0]
@@ -343,7 +468,7 @@ def run_random():
         if not ok:
             print("MISS %s: %s" % (os.path.relpath(path, ROOT), detail))
     rate = passed / len(paths)
-    report("random", rate >= RANDOM_PASS_RATE,
+    report(label, rate >= RANDOM_PASS_RATE,
            "%d of %d match the model (%.2f%%, at least %.0f%% required)"
            % (passed, len(paths), 100.0 * rate, 100.0 * RANDOM_PASS_RATE))
 

@@ -2,7 +2,9 @@
 """Random elver-seq programs as top-level test cases (tests/cases format).
 
 Written from the specification's instruction set, loop rules and host
-commands alone; the testbench compares every pin with the reference model.
+commands alone, for the design parameters given on the command line (the
+defaults are the specification's); the testbench compares every pin with the
+reference model.
 """
 
 import argparse
@@ -15,16 +17,42 @@ SEEDS = {"alpha": 1, "bravo": 2, "charlie": 3, "delta": 4}
 NAMED_COUNT = 500
 
 CLK_NS = 20.345
-FINE_DIV = 750
 PROG_DEPTH = 64
-CONV_CYCLES = 16
-DAC_FRAME_LEN = 16
-DAC_DIV = 2
-SAMPLE_CYCLES = CONV_CYCLES + 1
-DACW_CYCLES = (DAC_FRAME_LEN + 2) * DAC_DIV
 # Run-time budgets in core cycles.
 CASE_BUDGET = 100_000
 PROGRAM_BUDGET = 45_000
+# Cycles from the edge that applies a LOAD_TIME to the issue of instruction 0
+# (the RUN frame that follows it), at most.
+LOAD_TO_RUN = 600
+
+# Parameters of the design under test (specification, section 4), set by
+# configure(); the defaults are the specification's.
+CONV_CYCLES = DAC_FRAME_LEN = DAC_DIV = FINE_DIV = None
+SAMPLE_CYCLES = DACW_CYCLES = DAC_MASK = None
+FINE_SLACK = PAST_MAX = NEAR_WRAP = None
+
+
+def configure(conv_cycles=16, dac_frame_len=16, dac_div=2, fine_div=750):
+    """Sets the design parameters and the figures derived from them."""
+    global CONV_CYCLES, DAC_FRAME_LEN, DAC_DIV, FINE_DIV, SAMPLE_CYCLES, DACW_CYCLES
+    global DAC_MASK, FINE_SLACK, PAST_MAX, NEAR_WRAP
+    if not (4 <= conv_cycles <= 64 and conv_cycles % 2 == 0 and 8 <= dac_frame_len <= 20
+            and 2 <= dac_div <= 16 and dac_div % 2 == 0 and 2 <= fine_div <= 1024):
+        raise ValueError("parameters outside the specification's ranges")
+    CONV_CYCLES, DAC_FRAME_LEN, DAC_DIV, FINE_DIV = conv_cycles, dac_frame_len, dac_div, fine_div
+    SAMPLE_CYCLES = CONV_CYCLES + 1
+    DACW_CYCLES = (DAC_FRAME_LEN + 2) * DAC_DIV
+    DAC_MASK = (1 << DAC_FRAME_LEN) - 1
+    # Fine ticks that may pass between the load and instruction 0.
+    FINE_SLACK = 3 + LOAD_TO_RUN // FINE_DIV
+    # A target behind the fine time must stay behind it by less than 2^15
+    # ticks for the whole case, or it reads as a target in the future.
+    PAST_MAX = min(30000, 0x7FFF - FINE_SLACK - CASE_BUDGET // FINE_DIV - 8)
+    # A load this many ticks before the 0xFFFF wrap crosses it early in the run.
+    NEAR_WRAP = max(6, 4000 // FINE_DIV)
+
+
+configure()
 
 HALT, TSTAMP, CAL_OFF, CAL_ON = 0x900000, 0x900001, 0x900002, 0x900003
 ENDLOOP = 0xA00000
@@ -104,9 +132,9 @@ class Program:
         self.inner_halt_at = None
 
     def fine_bounds(self, elapsed_lo, elapsed_hi):
-        # The load acts a few hundred cycles before RUN; allow two ticks.
+        # The load acts up to LOAD_TO_RUN cycles before instruction 0.
         return (self.fine_load + elapsed_lo // FINE_DIV,
-                self.fine_load + 3 + elapsed_hi // FINE_DIV)
+                self.fine_load + FINE_SLACK + elapsed_hi // FINE_DIV)
 
     def gen_simple(self, lo, hi, src_ok, budget_words, depth, allow_halt=False):
         """One instruction other than LOOP; returns (node, src_ok)."""
@@ -143,7 +171,8 @@ class Program:
         if kind == "sample":
             return Instr([op(5, rng.randint(0, 1))], SAMPLE_CYCLES, SAMPLE_CYCLES), src_ok
         if kind == "dacw":
-            data = rng.choice([0x0000, 0xFFFF, 0x8001, 0xAAAA, rng.getrandbits(16)])
+            data = rng.choice([0, DAC_MASK, (DAC_MASK + 1) >> 1 | 1, 0xAAAAA & DAC_MASK,
+                               rng.getrandbits(DAC_FRAME_LEN)])
             return Instr([op(6, data)], DACW_CYCLES, DACW_CYCLES, dac=1), src_ok
         if kind == "cal":
             return Instr([rng.choice([CAL_ON, CAL_OFF])], 1, 1), src_ok
@@ -171,7 +200,7 @@ class Program:
         f_lo, f_hi = self.fine_bounds(lo, hi)
         roll = rng.random()
         if roll < 0.3:
-            target = f_lo - rng.choice([1, 2, rng.randint(3, 30000)])
+            target = f_lo - rng.choice([1, 2, rng.randint(3, PAST_MAX)])
         elif roll < 0.6:
             target = rng.randint(f_lo, f_hi)
         else:
@@ -296,7 +325,7 @@ def legal_case(rng, case):
     use_time = rng.random() < 0.6
     fine_load = None
     if use_time:
-        fine_load = (0x10000 - rng.randint(1, 6)) if near_wrap else rng.getrandbits(16)
+        fine_load = (0x10000 - rng.randint(1, NEAR_WRAP)) if near_wrap else rng.getrandbits(16)
     trig_gap = rng.randint(150, 1500) if rng.random() < 0.5 else None
     for _ in range(200):
         prog = Program(rng, fine_load, trig_gap)
@@ -409,6 +438,15 @@ def legal_case(rng, case):
         case.frame("stream %d" % rng.randint(1, 4), 22)
 
 
+def dacw_reserved(rng):
+    """A DACW word with a reserved bit set; with a 20-bit frame DACW has none,
+    and an ENDLOOP with reserved bits stands in."""
+    if DAC_FRAME_LEN == 20:
+        return op(0xA, rng.randint(1, 0xFFFFF))
+    return op(6, (rng.randint(1, (1 << (20 - DAC_FRAME_LEN)) - 1) << DAC_FRAME_LEN)
+              | rng.getrandbits(DAC_FRAME_LEN))
+
+
 def illegal_case(rng, case):
     """A legal prefix at top level, then the fault; returns nothing, writes
     the expected error code and PC."""
@@ -431,7 +469,7 @@ def illegal_case(rng, case):
         words += [rng.choice([op(3, (rng.randint(1, 15) << 16) | rng.getrandbits(16)),
                               op(4, (rng.randint(1, 0xFFFF) << 4) | rng.randint(0, 11)),
                               op(5, rng.randint(1, 0x7FFFF) << 1),
-                              op(6, (rng.randint(1, 15) << 16) | rng.getrandbits(16)),
+                              dacw_reserved(rng),
                               op(7, rng.randint(1, 63) << 14),
                               op(9, rng.randint(1, 0x1FFFF) << 3),
                               op(0xA, rng.randint(1, 0xFFFFF))])]
@@ -534,9 +572,18 @@ def main():
     parser.add_argument("--named", action="store_true",
                         help="write NAMED_COUNT cases on every named seed instead of --seed")
     parser.add_argument("--out", required=True, help="folder for the case files")
+    parser.add_argument("--conv-cycles", type=int, default=16, help="CONV_CYCLES (default 16)")
+    parser.add_argument("--dac-frame-len", type=int, default=16,
+                        help="DAC_FRAME_LEN (default 16)")
+    parser.add_argument("--dac-div", type=int, default=2, help="DAC_DIV (default 2)")
+    parser.add_argument("--fine-div", type=int, default=750, help="FINE_DIV (default 750)")
     args = parser.parse_args()
     if args.named == (args.seed is not None):
         parser.error("give either --seed or --named")
+    try:
+        configure(args.conv_cycles, args.dac_frame_len, args.dac_div, args.fine_div)
+    except ValueError as exc:
+        parser.error(str(exc))
     jobs = ([(s, NAMED_COUNT, 0) for s in SEEDS.values()] if args.named
             else [(args.seed, args.count, args.first)])
     os.makedirs(args.out, exist_ok=True)

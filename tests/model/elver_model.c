@@ -1,22 +1,16 @@
 /* C reference model of elver-seq: every flop the pins can reveal, stepped once
- * per core clock edge. Written from the specification only; each step first
+ * per core clock edge, as an SPI layer and a host command layer that meet at
+ * the command port. Written from the specification only; each step first
  * evaluates the cycle before the edge from registered state, then updates all
  * registers as the edge does. */
 #include "elver_model.h"
 
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #define PROG_DEPTH 64
-#define CONV_CYCLES 16
 #define CAP_DEPTH 64
-#define DAC_FRAME_LEN 16
-#define DAC_DIV 2
-#define FINE_DIV 750
-
-#define DAC_HALF (DAC_DIV / 2)
-/* Cycles a DACW occupies X, and the frame offset at which SYNC returns high. */
-#define DAC_CYCLES ((DAC_FRAME_LEN + 2) * DAC_DIV)
-#define DAC_SYNC_RISE ((2 * DAC_FRAME_LEN + 1) * DAC_HALF)
 #define SAMPLE_MASK 0x3FFFu
 #define COUNT_MAX 0xFFFFu
 
@@ -66,6 +60,16 @@ enum {
   CMD_CLEAR_FIFO = 0x61
 };
 
+/* Parameters of the design under test, fixed by elver_model_init. */
+typedef struct {
+  uint32_t conv_cycles, dac_frame_len, dac_div, fine_div;
+  uint32_t dac_half;       /* DAC_DIV / 2 */
+  uint32_t dac_cycles;     /* cycles a DACW occupies X */
+  uint32_t dac_sync_rise;  /* frame offset at which SYNC returns high */
+} params_t;
+
+static params_t g_par;
+
 enum {
   FLAG_FAIL = 1u << 0,
   FLAG_LATE = 1u << 1,
@@ -73,8 +77,16 @@ enum {
   FLAG_OVERFLOW = 1u << 3,
   FLAG_FRAMING = 1u << 4,
   FLAG_BUSY = 1u << 5,
-  FLAG_BAD_CMD = 1u << 6
+  FLAG_BAD_CMD = 1u << 6,
+  FLAG_COLLISION = 1u << 7
 };
+
+/* The command port (elver_cmd_if) as the host controller sees it in one
+ * cycle. */
+typedef struct {
+  int frame_start, tx_load, rx_valid, frame_end, frame_error, refused;
+  uint8_t rx_byte;
+} cmd_port_t;
 
 #define SRC_NONE 15u
 #define OEB_ALL_HIGH 0x1FFu
@@ -112,7 +124,7 @@ typedef struct {
   uint8_t stream_pos;  /* record byte loaded next */
   uint8_t stream_taken;  /* a taken record not yet committed */
   uint64_t stream_rec;
-  uint8_t host_flags;  /* FRAMING, BUSY, BAD_CMD */
+  uint8_t host_flags;  /* FRAMING, BUSY, BAD_CMD, COLLISION */
 
   /* program memory */
   uint32_t mem[PROG_DEPTH];
@@ -200,7 +212,7 @@ static int decode_op(uint32_t w) {
     }
     case 0x5: return (w & 0xFFFFEu) ? OP_BAD : OP_SAMPLE;
     case 0x6:
-      return (w & 0xFFFFFu & ~((1u << DAC_FRAME_LEN) - 1u)) ? OP_BAD : OP_DACW;
+      return (w & 0xFFFFFu & ~((1u << g_par.dac_frame_len) - 1u)) ? OP_BAD : OP_DACW;
     case 0x7: return (w & 0xFC000u) ? OP_BAD : OP_CMPW;
     case 0x8: return (w & 0xFC000u) ? OP_BAD : OP_CMPW_HI;
     case 0x9:
@@ -314,12 +326,12 @@ static uint32_t sat_add(uint32_t v, uint32_t n) {
 
 static int compute_pins(const model_t *m) {
   uint32_t p = m->oeb | (m->hk_sel << ELVER_PIN_HK_SEL_LSB);
-  int dac_active = m->x_op == OP_DACW && m->x_t < DAC_SYNC_RISE;
-  if (m->x_op == OP_SAMPLE && m->x_t < CONV_CYCLES / 2) p |= 1u << ELVER_PIN_SMPCLK;
+  int dac_active = m->x_op == OP_DACW && m->x_t < g_par.dac_sync_rise;
+  if (m->x_op == OP_SAMPLE && m->x_t < g_par.conv_cycles / 2) p |= 1u << ELVER_PIN_SMPCLK;
   if (dac_active) {
-    uint32_t q = m->x_t / DAC_HALF;
+    uint32_t q = m->x_t / g_par.dac_half;
     uint32_t bit = q ? (q - 1u) >> 1 : 0u;
-    if ((m->x_field >> (DAC_FRAME_LEN - 1 - bit)) & 1u) p |= 1u << ELVER_PIN_DAC_SDO;
+    if ((m->x_field >> (g_par.dac_frame_len - 1u - bit)) & 1u) p |= 1u << ELVER_PIN_DAC_SDO;
     if (q & 1u) p |= 1u << ELVER_PIN_DAC_SCK;
   } else {
     p |= 1u << ELVER_PIN_DAC_SYNC_N;
@@ -345,7 +357,7 @@ static void compute_push(model_t *m) {
     m->push_tag = TAG_TS_FINE;
     m->push_payload = (m->ts_fine << 16) | m->ts_presc;
   } else if (m->x_op == OP_SAMPLE) {
-    if (m->x_t == CONV_CYCLES && !(m->x_field & 1u)) {
+    if (m->x_t == g_par.conv_cycles && !(m->x_field & 1u)) {
       m->push_valid = 1;
       m->push_tag = m->x_src;
       m->push_payload = (m->x_fine << 16) | m->capture;
@@ -364,23 +376,50 @@ static void compute_push(model_t *m) {
   }
 }
 
-/* ------------------------------------------------------------ API */
+/* ------------------------------------------------ host command layer */
 
-void elver_model_init(void) {
-  memset(&g_model, 0, sizeof g_model);
-  reset_state(&g_model);
-  g_model.pins = compute_pins(&g_model);
+/* Byte index within the frame of the byte loaded at the next tx_load. Between
+ * frames the byte count is 0, and bytes 0 and 1 both carry the summary, so
+ * the same rule serves the load at frame start. */
+static int tx_index(const model_t *m) { return m->byte_cnt + 1; }
+
+/* tx_byte of the command port: combinational from the registers (section 12,
+ * "Frame layout" and "Streaming"). */
+static uint8_t host_tx_byte(const model_t *m) {
+  int idx = tx_index(m);
+  if (idx < 2) return (uint8_t)summary_byte(m);
+  switch (m->cmd) {
+    case CMD_READ_ID: {
+      static const uint8_t id[4] = {0x45, 0x53, 0x01, 0x00};
+      return idx <= 5 ? id[idx - 2] : 0u;
+    }
+    case CMD_READ_WORD:
+      return (idx >= 3 && idx <= 5) ? m->resp[idx - 3] : 0u;
+    case CMD_READ_STATUS:
+      return idx <= 11 ? m->resp[idx - 2] : 0u;
+    case CMD_READ_TIME:
+      return idx <= 7 ? m->resp[idx - 2] : 0u;
+    case CMD_STREAM:
+      if (m->stream_pos == 0) {
+        /* first byte of a record: the head, if there is one, else zero */
+        if (m->rd_ptr == m->wr_ptr_vis) return 0u;
+        return (uint8_t)(m->rec[m->rd_ptr & (CAP_DEPTH - 1)] >> 32);
+      }
+      return (uint8_t)(m->stream_rec >> (8 * (4 - m->stream_pos)));
+    default:
+      return 0u;
+  }
 }
 
-int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
-                     int trig, int adc_data) {
-  model_t *m = &g_model;
-  int running, sck_rise, cs_fall, cs_rise, trig_rise, shift, eighth;
+/* The host controller and everything behind it for one edge: the command
+ * port's signals of the cycle before the edge, trig and adc_data sampled on
+ * the edge. */
+static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) {
+  int running, trig_rise;
   int run_req = 0, abort_req = 0, clr_flags = 0, clr_fifo = 0, time_load = 0;
   uint32_t load_coarse = 0, load_fine = 0;
   uint8_t host_set = 0;
   int take = 0, commit = 0, rewind = 0;
-  uint8_t tx_byte = 0;
   uint64_t head;
   int head_valid;
   uint32_t level;
@@ -388,70 +427,32 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
   int ends = 0, late_ev = 0, tto_ev = 0, fail_ev = 0, do_issue, abort_eff;
   instr_t nx;
 
-  if (!rst_n) {
-    reset_state(m);
-    m->pins = compute_pins(m);
-    return m->pins;
-  }
-
-  /* ---------------- cycle before the edge: synchronized inputs */
+  /* ---------------- cycle before the edge */
   running = m->state == ST_RUNNING;
-  sck_rise = m->sck_sync && !m->sck_prev;
-  cs_fall = !m->cs_sync && m->cs_prev;
-  cs_rise = m->cs_sync && !m->cs_prev;
   trig_rise = m->trig_sync && !m->trig_prev;
-  shift = sck_rise && !m->cs_sync && !cs_fall;
-  eighth = shift && m->bit_cnt == 7;
-
   level = m->wr_ptr - m->cm_ptr;
   head_valid = m->rd_ptr != m->wr_ptr_vis;
   head = m->rec[m->rd_ptr & (CAP_DEPTH - 1)];
 
-  /* ---------------- host: byte to send, from registers only */
-  if (cs_fall || eighth) {
-    int idx = cs_fall ? 0 : m->byte_cnt + 1;
-    if (idx < 2) {
-      tx_byte = (uint8_t)summary_byte(m);
-    } else {
-      switch (m->cmd) {
-        case CMD_READ_ID: {
-          static const uint8_t id[4] = {0x45, 0x53, 0x01, 0x00};
-          if (idx <= 5) tx_byte = id[idx - 2];
-          break;
-        }
-        case CMD_READ_WORD:
-          if (idx >= 3 && idx <= 5) tx_byte = m->resp[idx - 3];
-          break;
-        case CMD_READ_STATUS:
-          if (idx <= 11) tx_byte = m->resp[idx - 2];
-          break;
-        case CMD_READ_TIME:
-          if (idx <= 7) tx_byte = m->resp[idx - 2];
-          break;
-        case CMD_STREAM:
-          if (m->stream_pos == 0) {
-            if (m->stream_taken) commit = 1;
-            if (head_valid) {
-              take = 1;
-              m->stream_rec = head;
-            } else {
-              m->stream_rec = 0;
-            }
-            m->stream_taken = (uint8_t)take;
-          }
-          tx_byte = (uint8_t)(m->stream_rec >> (8 * (4 - m->stream_pos)));
-          m->stream_pos = (uint8_t)(m->stream_pos == 4 ? 0 : m->stream_pos + 1);
-          break;
-        default:
-          break;
+  /* ---------------- host: the byte taken by the front end */
+  if (cp->tx_load && tx_index(m) >= 2 && m->cmd == CMD_STREAM) {
+    if (m->stream_pos == 0) {
+      if (m->stream_taken) commit = 1;
+      if (head_valid) {
+        take = 1;
+        m->stream_rec = head;
+      } else {
+        m->stream_rec = 0;
       }
+      m->stream_taken = (uint8_t)take;
     }
+    m->stream_pos = (uint8_t)(m->stream_pos == 4 ? 0 : m->stream_pos + 1);
   }
 
   /* ---------------- host: byte cycle */
-  if (m->rx_valid) {
+  if (cp->rx_valid) {
     int n = m->byte_cnt;
-    uint8_t b = m->rx_byte;
+    uint8_t b = cp->rx_byte;
     if (m->byte_cnt < 255) m->byte_cnt++;
     if (n == 0) {
       m->cmd = b;
@@ -563,18 +564,20 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
     }
   }
 
-  /* ---------------- host: frame end */
-  if (cs_rise) {
-    if (m->bit_cnt != 0 || m->pending) host_set |= FLAG_FRAMING;
+
+  /* ---------------- host: frame end, frame start, refused */
+  if (cp->frame_end || cp->frame_error) {
+    if (cp->frame_error || m->pending) host_set |= FLAG_FRAMING;
     if (m->stream_taken) rewind = 1;
   }
-  if (cs_rise || cs_fall) {
+  if (cp->frame_end || cp->frame_error || cp->frame_start) {
     m->byte_cnt = 0;
     m->cmd = CMD_NOP;
     m->pending = 0;
     m->stream_pos = 0;
     m->stream_taken = 0;
   }
+  if (cp->refused) host_set |= FLAG_COLLISION;
   if (clr_flags) m->host_flags = 0;
   m->host_flags |= host_set;
 
@@ -583,7 +586,7 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
     new_presc = 0;
     new_fine = load_fine;
     new_coarse = load_coarse;
-  } else if (m->presc == FINE_DIV - 1) {
+  } else if (m->presc == g_par.fine_div - 1u) {
     new_presc = 0;
     new_fine = (m->fine + 1u) & 0xFFFFu;
     new_coarse = new_fine == 0 ? m->coarse + 1u : m->coarse;
@@ -616,10 +619,10 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
         break;
       }
       case OP_SAMPLE:
-        ends = m->x_t == CONV_CYCLES;
+        ends = m->x_t == g_par.conv_cycles;
         break;
       case OP_DACW:
-        ends = m->x_t == DAC_CYCLES - 1;
+        ends = m->x_t == g_par.dac_cycles - 1u;
         break;
       case OP_TSTAMP:
         ends = m->x_t == 1;
@@ -665,7 +668,7 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
       m->first_fail_pc = m->cmp_pc;
     }
   }
-  if (running && m->x_op == OP_SAMPLE && m->x_t == CONV_CYCLES) m->last_sample = m->capture;
+  if (running && m->x_op == OP_SAMPLE && m->x_t == g_par.conv_cycles) m->last_sample = m->capture;
   if (run_req) {
     m->err_code = ERR_NONE;
     m->err_pc = 0;
@@ -696,7 +699,7 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
     m->cur_src = SRC_NONE;
     m->cal_en = 0;
   } else if (running || do_issue) {
-    if (m->x_op == OP_SAMPLE && m->x_t == CONV_CYCLES - 1) m->capture = (uint32_t)adc_data & SAMPLE_MASK;
+    if (m->x_op == OP_SAMPLE && m->x_t == g_par.conv_cycles - 1u) m->capture = (uint32_t)adc_data & SAMPLE_MASK;
     /* break-before-make: the enable of the last SEL falls one edge late */
     if (m->oe_pend != SRC_NONE) {
       m->oeb &= ~(1u << (m->oe_pend >= 8u ? 8u : m->oe_pend));
@@ -798,12 +801,43 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
   m->fine = new_fine;
   m->coarse = new_coarse;
 
-  /* ---------------- SPI bit engine on the edge */
-  if (cs_rise) {
+
+  /* ---------------- trigger synchronizer on the edge */
+  m->trig_prev = m->trig_sync;
+  m->trig_sync = m->trig_meta;
+  m->trig_meta = (uint8_t)(trig & 1);
+}
+
+/* ------------------------------------------------------- SPI layer */
+
+/* The command port as the SPI bit engine drives it in the cycle before the
+ * edge (section 12, "SPI"): events of the synchronized pins, the byte cycle
+ * one cycle after the eighth detected SCK rise. A lone front end never
+ * refuses. */
+static void spi_cycle(const model_t *m, cmd_port_t *cp) {
+  int sck_rise = m->sck_sync && !m->sck_prev;
+  int cs_fall = !m->cs_sync && m->cs_prev;
+  int cs_rise = m->cs_sync && !m->cs_prev;
+  int shift = sck_rise && !m->cs_sync && !cs_fall;
+  cp->frame_start = cs_fall;
+  cp->tx_load = cs_fall || (shift && m->bit_cnt == 7);
+  cp->rx_valid = m->rx_valid;
+  cp->rx_byte = m->rx_byte;
+  cp->frame_end = cs_rise && m->bit_cnt == 0;
+  cp->frame_error = cs_rise && m->bit_cnt != 0;
+  cp->refused = 0;
+}
+
+static void spi_edge(model_t *m, const cmd_port_t *cp, uint8_t tx_byte, int spi_sck,
+                     int spi_cs_n, int spi_mosi) {
+  int sck_rise = m->sck_sync && !m->sck_prev;
+  int shift = sck_rise && !m->cs_sync && !cp->frame_start;
+  int eighth = shift && m->bit_cnt == 7;
+  if (cp->frame_end || cp->frame_error) {
     m->in_frame = 0;
     m->bit_cnt = 0;
     m->miso = 0;
-  } else if (cs_fall) {
+  } else if (cp->frame_start) {
     m->in_frame = 1;
     m->bit_cnt = 0;
     m->tx_cur = tx_byte;
@@ -822,23 +856,94 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
   }
   m->rx_valid = (uint8_t)eighth;
 
-  /* ---------------- synchronizers on the edge */
   m->sck_prev = m->sck_sync;
   m->cs_prev = m->cs_sync;
-  m->trig_prev = m->trig_sync;
   m->sck_sync = m->sck_meta;
   m->cs_sync = m->cs_meta;
   m->mosi_sync = m->mosi_meta;
-  m->trig_sync = m->trig_meta;
   m->sck_meta = (uint8_t)(spi_sck & 1);
   m->cs_meta = (uint8_t)(spi_cs_n & 1);
   m->mosi_meta = (uint8_t)(spi_mosi & 1);
-  m->trig_meta = (uint8_t)(trig & 1);
+}
 
+/* ------------------------------------------------------------ API */
+
+static void check_param(const char *name, int value, int lo, int hi, int even) {
+  if (value < lo || value > hi || (even && (value & 1))) {
+    fprintf(stderr, "elver_model_init: %s = %d is outside the specification's range %d .. %d%s\n",
+            name, value, lo, hi, even ? ", even" : "");
+    abort();
+  }
+}
+
+void elver_model_init(int conv_cycles, int dac_frame_len, int dac_div, int fine_div) {
+  check_param("CONV_CYCLES", conv_cycles, 4, 64, 1);
+  check_param("DAC_FRAME_LEN", dac_frame_len, 8, 20, 0);
+  check_param("DAC_DIV", dac_div, 2, 16, 1);
+  check_param("FINE_DIV", fine_div, 2, 1024, 0);
+  g_par.conv_cycles = (uint32_t)conv_cycles;
+  g_par.dac_frame_len = (uint32_t)dac_frame_len;
+  g_par.dac_div = (uint32_t)dac_div;
+  g_par.fine_div = (uint32_t)fine_div;
+  g_par.dac_half = g_par.dac_div / 2u;
+  g_par.dac_cycles = (g_par.dac_frame_len + 2u) * g_par.dac_div;
+  g_par.dac_sync_rise = (2u * g_par.dac_frame_len + 1u) * g_par.dac_half;
+  memset(&g_model, 0, sizeof g_model);
+  reset_state(&g_model);
+  g_model.pins = compute_pins(&g_model);
+}
+
+static void require_init(void) {
+  if (g_par.dac_div == 0) {
+    fprintf(stderr, "elver_model: stepped before elver_model_init\n");
+    abort();
+  }
+}
+
+int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
+                     int trig, int adc_data) {
+  model_t *m = &g_model;
+  cmd_port_t cp;
+  uint8_t tx_byte;
+  require_init();
+  if (!rst_n) {
+    reset_state(m);
+    m->pins = compute_pins(m);
+    return m->pins;
+  }
+  spi_cycle(m, &cp);
+  tx_byte = host_tx_byte(m);
+  host_edge(m, &cp, trig, adc_data);
+  spi_edge(m, &cp, tx_byte, spi_sck, spi_cs_n, spi_mosi);
   compute_push(m);
   m->pins = compute_pins(m);
   return m->pins;
 }
+
+int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, int rx_byte,
+                         int frame_end, int frame_error, int refused, int trig, int adc_data) {
+  model_t *m = &g_model;
+  cmd_port_t cp;
+  const int spi_pins = (1 << ELVER_PIN_MISO) | (1 << ELVER_PIN_MISO_OE);
+  require_init();
+  if (!rst_n) {
+    reset_state(m);
+  } else {
+    cp.frame_start = frame_start & 1;
+    cp.tx_load = tx_load & 1;
+    cp.rx_valid = rx_valid & 1;
+    cp.rx_byte = (uint8_t)rx_byte;
+    cp.frame_end = frame_end & 1;
+    cp.frame_error = frame_error & 1;
+    cp.refused = refused & 1;
+    host_edge(m, &cp, trig, adc_data);
+    compute_push(m);
+  }
+  m->pins = compute_pins(m) & ~spi_pins;
+  return m->pins;
+}
+
+int elver_model_tx_byte(void) { return host_tx_byte(&g_model); }
 
 int elver_model_push(int *tag, int *payload, int *pair) {
   const model_t *m = &g_model;

@@ -1,5 +1,6 @@
 /* C reference model of elver-seq, written from the specification and
- * stepped once per core clock edge through DPI-C. */
+ * stepped once per core clock edge through DPI-C, either at the SPI pins or
+ * at the byte-stream command port of the host controller. */
 #ifndef ELVER_MODEL_H
 #define ELVER_MODEL_H
 
@@ -9,7 +10,7 @@
 extern "C" {
 #endif
 
-/* Bit positions of the packed output pins returned by elver_model_step. */
+/* Bit positions of the packed output pins returned by the step functions. */
 enum {
   ELVER_PIN_OEB_CH_LSB = 0,  /* [7:0] adc_oeb_ch_no */
   ELVER_PIN_OEB_HK = 8,      /* adc_oeb_hk_no */
@@ -28,15 +29,54 @@ enum {
   ELVER_PIN_COUNT = 22
 };
 
-/* Forget all state. The model's outputs are meaningful from the first step
- * with rst_n = 0 on. */
-void elver_model_init(void);
+/* Forget all state and take the parameters of the design under test
+ * (specification, section 4 "Parameters"): CONV_CYCLES 4 .. 64 and even,
+ * DAC_FRAME_LEN 8 .. 20, DAC_DIV 2 .. 16 and even, FINE_DIV 2 .. 1024. A value
+ * outside its range aborts the program with a message on stderr. The
+ * defaults are elver_model_init(16, 16, 2, 750). The model's outputs are
+ * meaningful from the first step with rst_n = 0 on. */
+void elver_model_init(int conv_cycles, int dac_frame_len, int dac_div, int fine_div);
 
-/* One rising edge of clk_i. The inputs are the values the design samples on
- * this edge. Returns the output pins as they are after the edge (during the
- * cycle that follows it), packed as above. */
+/* One rising edge of clk_i, stimulus at the pins. The inputs are the values
+ * the design samples on this edge. Returns the output pins as they are after
+ * the edge (during the cycle that follows it), packed as above. The SPI layer
+ * of the model never raises `refused`: COLLISION stays clear. */
 int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
                      int trig, int adc_data);
+
+/* One rising edge of clk_i, stimulus at the command port (elver_cmd_if,
+ * specification section 12): the SPI layer is bypassed and its state is
+ * not used. Timing contract:
+ *  - frame_start, tx_load, rx_valid, rx_byte, frame_end, frame_error and
+ *    refused are the values of the command-port signals in the cycle before
+ *    this edge; the host controller acts on them on this edge (a command
+ *    acts in the cycle of its rx_valid, its effect appears in the pins
+ *    returned by this call). rst_n, trig and adc_data are sampled on this
+ *    edge, as in elver_model_step.
+ *  - A front end that raises tx_load in that cycle takes the byte that
+ *    elver_model_tx_byte() returned after the previous step; the take and
+ *    commit of a streamed record happen on this edge.
+ *  - Within one cycle the events are handled in the order rx_valid, then
+ *    frame_end / frame_error (a command completed by its last byte in the
+ *    cycle of the frame end still acts), then frame_start.
+ *  - refused sets the sticky COLLISION flag (status byte 3 bit 7, summary
+ *    bit 0) on this edge; CLEAR_FLAGS clears it, and a refused in the cycle
+ *    of a CLEAR_FLAGS leaves it set.
+ *  - Returns the packed pins as elver_model_step does, with MISO and
+ *    MISO_OE 0.
+ * Relation to the SPI entry: an SPI pin change sampled on edge s is a
+ * command-port event in the cycle after edge s + 1 (two-flop synchronizer),
+ * so it is passed to the step of edge s + 2; the byte cycle (rx_valid) of a
+ * byte whose eighth SCK rise is sampled on edge r is passed to the step of
+ * edge r + 3. Driven so, both entries give the same sequencer pins, pushes
+ * and status on every edge. */
+int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, int rx_byte,
+                         int frame_end, int frame_error, int refused, int trig, int adc_data);
+
+/* The byte the host controller presents on tx_byte in the cycle after the
+ * last step (either entry), i.e. what a front end takes at a tx_load in that
+ * cycle. A function of the registers only: calling it changes nothing. */
+int elver_model_tx_byte(void);
 
 /* The capture push requested during the cycle that follows the last step:
  * returns 1 and fills tag, payload and pair flags when the sequencer pushes a

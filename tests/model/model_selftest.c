@@ -1,10 +1,16 @@
 /* Stand-alone check of the reference model: bit-banged SPI frames at
  * SCK = clk/4 and cycle-exact expectations worked out by hand from the
- * specification. Exits non-zero on any failure. */
+ * specification, at the default and two other parameter sets; the same
+ * stimulus replayed through the command-port entry; command-port cases.
+ * Exits non-zero on any failure. */
+#define _POSIX_C_SOURCE 200809L
 #include <stdint.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <signal.h>
 #include <string.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "elver_model.h"
 
@@ -15,6 +21,13 @@
 static int g_trace[TRACE_MAX];
 static long g_cyc;
 static int g_rst = 1, g_sck, g_cs = 1, g_mosi, g_trig, g_adc;
+
+/* Pin stimulus of every step, kept for the replay through the command-port
+ * entry: [rst, sck, cs, mosi, trig, adc]. */
+static int g_stim[TRACE_MAX][6];
+/* push of every step: [valid, tag, payload, pair] */
+static int g_ptrace[TRACE_MAX][4];
+static long g_phase_start;
 
 typedef struct {
   long cyc;
@@ -52,8 +65,18 @@ static void tick(void) {
     printf("FAIL: trace buffer full\n");
     exit(2);
   }
+  g_stim[g_cyc][0] = g_rst;
+  g_stim[g_cyc][1] = g_sck;
+  g_stim[g_cyc][2] = g_cs;
+  g_stim[g_cyc][3] = g_mosi;
+  g_stim[g_cyc][4] = g_trig;
+  g_stim[g_cyc][5] = g_adc;
   g_trace[g_cyc] = elver_model_step(g_rst, g_sck, g_cs, g_mosi, g_trig, g_adc);
-  if (elver_model_push(&tag, &payload, &pair) && g_npush < PUSH_MAX) {
+  g_ptrace[g_cyc][0] = elver_model_push(&tag, &payload, &pair);
+  g_ptrace[g_cyc][1] = g_ptrace[g_cyc][0] ? tag : 0;
+  g_ptrace[g_cyc][2] = g_ptrace[g_cyc][0] ? payload : 0;
+  g_ptrace[g_cyc][3] = g_ptrace[g_cyc][0] ? pair : 0;
+  if (g_ptrace[g_cyc][0] && g_npush < PUSH_MAX) {
     g_push[g_npush].cyc = g_cyc;
     g_push[g_npush].tag = tag;
     g_push[g_npush].payload = payload;
@@ -719,8 +742,465 @@ static void test_read_time(void) {
   check_eq((rx[6] << 8) | rx[7], fine, "READ_TIME: fine of the byte cycle");
 }
 
+/* ------------------------------------------- other parameter sets */
+
+/* DACW d with frame length len and DAC_DIV = 2 * half, issued on edge e:
+ * SYNC, SCK and SDO edge for edge from the event list of section 5, the
+ * instruction length, and the word a mode-1 DAC deserializes. */
+static void check_dacw(long e, uint32_t d, int len, int half, const char *tag) {
+  char what[128];
+  int j, i, ok = 1, bits = 0, nbits = 0;
+  int s = 1, c = 0, q = 0;
+  int frame = (2 * len + 4) * half;
+  for (j = 0; j < frame + 4; j++) {
+    if (j == 0) {
+      s = 0;
+      q = (int)((d >> (len - 1)) & 1u);
+      c = 0;
+    }
+    for (i = 0; i < len; i++) {
+      if (j == (2 * i + 1) * half) {
+        c = 1;
+        if (i >= 1) q = (int)((d >> (len - 1 - i)) & 1u);
+      }
+      if (j == (2 * i + 2) * half) c = 0;
+    }
+    if (j == (2 * len + 1) * half) {
+      s = 1;
+      q = 0;
+    }
+    if (j >= frame) s = 1;
+    if (pin(e + j, ELVER_PIN_DAC_SYNC_N) != s || pin(e + j, ELVER_PIN_DAC_SCK) != c ||
+        pin(e + j, ELVER_PIN_DAC_SDO) != q) {
+      if (ok) printf("  %s: DACW mismatch at E+%d\n", tag, j);
+      ok = 0;
+    }
+    if (j >= 1 && pin(e + j - 1, ELVER_PIN_DAC_SCK) && !pin(e + j, ELVER_PIN_DAC_SCK) &&
+        !pin(e + j - 1, ELVER_PIN_DAC_SYNC_N)) {
+      bits = (bits << 1) | pin(e + j - 1, ELVER_PIN_DAC_SDO);
+      nbits++;
+    }
+  }
+  snprintf(what, sizeof what, "%s: DACW SYNC, SCK and SDO edge for edge", tag);
+  check(ok, what);
+  snprintf(what, sizeof what, "%s: DACW lasts (LEN+2)*DIV = %d cycles", tag, frame);
+  check(pin(e + frame - 1, ELVER_PIN_RUNNING) == 1 && pin(e + frame, ELVER_PIN_RUNNING) == 0, what);
+  snprintf(what, sizeof what, "%s: DACW falling edges in the frame", tag);
+  check_eq(nbits, len, what);
+  snprintf(what, sizeof what, "%s: DACW deserialized word", tag);
+  check_eq(bits, (long)d, what);
+}
+
+/* CONV_CYCLES 8, DAC_FRAME_LEN 20, DAC_DIV 4, FINE_DIV 750. */
+static void test_params_a(void) {
+  static const uint32_t prog_s[] = {0x400002, 0x500000, 0x900000}; /* SEL CH2; SAMPLE; HALT */
+  static const uint32_t prog_d[] = {0x6A5C3F, 0x900000};           /* DACW 0xA5C3F; HALT */
+  static const uint32_t prog_f[] = {0x6FFFFF, 0x900000};           /* DACW all ones, no rsv bits */
+  uint8_t st[10];
+  long L, r, e, k;
+  uint32_t fine_e;
+  int ok;
+  reset();
+  load_prog(prog_s, 3);
+  L = load_time(0, 0x0506);
+  g_adc = 0x3FFF;
+  r = cmd1(0x30);
+  e = r + 4;
+  while (g_cyc < e + 8) tick();
+  g_adc = 0x2345; /* sampled on edge E+8 */
+  tick();
+  g_adc = 0x0AAA;
+  idle(30);
+  ok = pin(e - 1, ELVER_PIN_SMPCLK) == 0;
+  for (k = e; k < e + 4; k++) ok &= pin(k, ELVER_PIN_SMPCLK);
+  for (k = e + 4; k <= e + 10; k++) ok &= !pin(k, ELVER_PIN_SMPCLK);
+  check(ok, "set A: SAMPLE smpclk high E..E+3 (CONV_CYCLES/2)");
+  check(pin(e + 8, ELVER_PIN_RUNNING) == 1 && pin(e + 9, ELVER_PIN_RUNNING) == 0,
+        "set A: SAMPLE lasts CONV_CYCLES+1 = 9 cycles");
+  fine_e = (uint32_t)(0x0506 + (e - L) / 750);
+  check_eq(g_npush, 1, "set A: SAMPLE one push");
+  if (g_npush >= 1) {
+    check_eq(g_push[0].cyc, e + 8, "set A: SAMPLE push in cycle E+8");
+    check_eq((uint32_t)g_push[0].payload, (fine_e << 16) | 0x2345, "set A: SAMPLE payload, bus of edge E+8");
+  }
+  load_prog(prog_d, 2);
+  r = cmd1(0x30);
+  idle(120);
+  check_dacw(r + 3, 0xA5C3F, 20, 2, "set A");
+  load_prog(prog_f, 2);
+  r = cmd1(0x30);
+  idle(120);
+  check_dacw(r + 3, 0xFFFFF, 20, 2, "set A, 20 ones");
+  read_status(st);
+  check(st[0] == 2 && st[1] == 0, "set A: a 20-bit DACW word is legal");
+}
+
+/* CONV_CYCLES 16, DAC_FRAME_LEN 12, DAC_DIV 2, FINE_DIV 5. */
+static void test_params_b(void) {
+  static const uint32_t prog_d[] = {0x600ABC, 0x900000};           /* DACW 0xABC; HALT */
+  static const uint32_t prog_x[] = {0x601ABC, 0x900000};           /* bit 12 is reserved */
+  static const uint32_t prog_s[] = {0x400009, 0x500000, 0x900000}; /* SEL HK1; SAMPLE; HALT */
+  static const uint32_t prog_t[] = {0x300002, 0x900003, 0x900001, 0x900000};
+  uint8_t st[10], tx[8] = {0x21}, rx[8];
+  long L, r, e, b;
+  uint32_t fine_e;
+  reset();
+  load_prog(prog_d, 2);
+  r = cmd1(0x30);
+  idle(60);
+  check_dacw(r + 3, 0xABC, 12, 1, "set B");
+  load_prog(prog_x, 2);
+  cmd1(0x30);
+  read_status(st);
+  check(st[0] == 3 && st[1] == 1 && st[2] == 0, "set B: DACW with bit 12 set is ILLEGAL");
+
+  /* fine time of a sample record at 5 cycles a tick */
+  load_prog(prog_s, 3);
+  L = load_time(0, 0x0100);
+  r = cmd1(0x30);
+  e = r + 4;
+  idle(40);
+  fine_e = (uint32_t)(0x0100 + (e - L) / 5);
+  check_eq(g_npush, 1, "set B: SAMPLE one push");
+  if (g_npush >= 1) {
+    check_eq(g_push[0].tag, 9, "set B: SAMPLE tag HK1");
+    check_eq((uint32_t)g_push[0].payload >> 16, fine_e, "set B: SAMPLE fine time (E-L)/5 ticks on");
+  }
+
+  /* WAIT_TIME across the wrap: fine 0xFFF0 loaded on edge L, 18 ticks to
+   * 0x0002 on edge L+90 (coarse 7 -> 8 on the tick to 0x0000). */
+  load_prog(prog_t, 4);
+  L = load_time(7, 0xFFF0);
+  g_npush = 0;
+  r = cmd1(0x30);
+  e = r + 3;
+  check(e < L + 90 && (e - L) / 5 < 16, "set B: WAIT_TIME issues before the wrap");
+  while (g_cyc < L + 120) tick();
+  check(pin(L + 90, ELVER_PIN_DAC_CAL_EN) == 0 && pin(L + 91, ELVER_PIN_DAC_CAL_EN) == 1,
+        "set B: WAIT_TIME 0x0002 ends on the tick after the wrap, next issue one edge later");
+  check_eq(g_npush, 2, "set B: TSTAMP two pushes");
+  if (g_npush == 2) {
+    check(g_push[0].cyc == L + 92 && g_push[0].payload == 8, "set B: TSTAMP coarse 8 after the wrap");
+    check_eq((uint32_t)g_push[1].payload, 0x00020002, "set B: TSTAMP fine 0x0002, prescaler 2");
+  }
+  read_status(st);
+  check_eq(st[3] & 0x02, 0, "set B: WAIT_TIME across the wrap is not LATE");
+
+  /* READ_TIME: fine of the byte cycle, 5 cycles a tick */
+  L = load_time(0xDEADBEEF, 0x1234);
+  idle(1000);
+  frame(tx, 8, -1, rx);
+  b = g_rise[7] + 2;
+  check_eq((rx[6] << 8) | rx[7], (uint32_t)(0x1234 + (b - L) / 5), "set B: READ_TIME fine");
+}
+
+/* ------------------------------- replay through the command-port entry */
+
+/* The same pin stimulus as from `from` to `to`, turned into command-port
+ * events by the specification's SPI rules (section 12, "SPI"), written here
+ * again: two-flop synchronizers, detected edges, bit count, byte cycle one
+ * cycle after the eighth rise. The sequencer pins and pushes must equal those
+ * of the SPI entry on every step, and every MISO bit of the SPI entry must be
+ * the bit of the byte elver_model_tx_byte() offered at its tx_load. */
+static void replay_cmd(long from, long to, int conv, int len, int div, int fine_div, const char *tag) {
+  const int spi_pins = (1 << ELVER_PIN_MISO) | (1 << ELVER_PIN_MISO_OE);
+  int meta[3], sync[3], prev[3]; /* sck, cs, mosi */
+  int bits = 0, shift = 0, rx_pend = 0, rx_byte = 0, tx_cur = 0, tx_bit = 0, in_frame = 0;
+  long k, bad_pins = -1, bad_push = -1, bad_miso = -1, loads = 0;
+  char what[160];
+  int i;
+  elver_model_init(conv, len, div, fine_div);
+  for (k = from; k < to; k++) {
+    const int *in = g_stim[k];
+    int pins, tag = 0, payload = 0, pair = 0, pushed;
+    if (!in[0]) {
+      meta[0] = sync[0] = prev[0] = 0;
+      meta[1] = sync[1] = prev[1] = 1;
+      meta[2] = sync[2] = prev[2] = 0;
+      bits = shift = rx_pend = rx_byte = tx_cur = tx_bit = in_frame = 0;
+      pins = elver_model_step_cmd(0, 0, 0, 0, 0, 0, 0, 0, in[4], in[5]);
+    } else {
+      int sck_rise = sync[0] && !prev[0];
+      int cs_fall = !sync[1] && prev[1];
+      int cs_rise = sync[1] && !prev[1];
+      int counted = sck_rise && !sync[1] && !cs_fall;
+      int eighth = counted && bits == 7;
+      int tx_load = cs_fall || eighth;
+      int offered = elver_model_tx_byte();
+      pins = elver_model_step_cmd(1, cs_fall, tx_load, rx_pend, rx_byte, cs_rise && bits == 0,
+                                  cs_rise && bits != 0, 0, in[4], in[5]);
+      rx_pend = eighth;
+      if (cs_rise) {
+        bits = 0;
+        in_frame = 0;
+      } else if (cs_fall) {
+        bits = 0;
+        in_frame = 1;
+      } else if (counted) {
+        shift = ((shift << 1) | sync[2]) & 0xFF;
+        if (eighth) rx_byte = shift;
+        bits = (bits + 1) & 7;
+      }
+      /* MISO of the SPI entry on this edge */
+      if (tx_load) {
+        tx_cur = offered;
+        tx_bit = 7;
+        loads++;
+      } else if (counted && in_frame) {
+        tx_bit--;
+      }
+      if (in_frame && tx_bit >= 0 && bad_miso < 0 &&
+          ((g_trace[k] >> ELVER_PIN_MISO) & 1) != ((tx_cur >> tx_bit) & 1))
+        bad_miso = k;
+    }
+    for (i = 0; i < 3; i++) {
+      prev[i] = sync[i];
+      sync[i] = meta[i];
+    }
+    meta[0] = in[1];
+    meta[1] = in[2];
+    meta[2] = in[3];
+    pushed = elver_model_push(&tag, &payload, &pair);
+    if (bad_pins < 0 && (pins != (g_trace[k] & ~spi_pins) || (pins & spi_pins))) bad_pins = k;
+    if (bad_push < 0 && (pushed != g_ptrace[k][0] || tag != g_ptrace[k][1] ||
+                         payload != g_ptrace[k][2] || pair != g_ptrace[k][3]))
+      bad_push = k;
+  }
+  snprintf(what, sizeof what, "%s: command-port entry gives the SPI entry's pins on all %ld steps (first miss %ld)",
+           tag, to - from, bad_pins);
+  check(bad_pins < 0, what);
+  snprintf(what, sizeof what, "%s: command-port entry gives the same pushes (first miss %ld)", tag, bad_push);
+  check(bad_push < 0, what);
+  snprintf(what, sizeof what, "%s: every MISO bit from the offered tx_byte, %ld loads (first miss %ld)", tag,
+           loads, bad_miso);
+  check(bad_miso < 0 && loads > 20, what);
+}
+
+/* ------------------------------------------- command-port entry cases */
+
+static int g_c_frame_start, g_c_tx_load, g_c_rx_valid, g_c_rx_byte, g_c_frame_end, g_c_frame_error,
+    g_c_refused;
+static int g_spi_pins_seen;
+
+/* One edge at the command port with the signals of the cycle before it;
+ * returns the byte taken when tx_load is set. */
+static int cstep(void) {
+  int taken = elver_model_tx_byte();
+  if (g_cyc >= TRACE_MAX) {
+    printf("FAIL: trace buffer full\n");
+    exit(2);
+  }
+  g_trace[g_cyc] = elver_model_step_cmd(g_rst, g_c_frame_start, g_c_tx_load, g_c_rx_valid, g_c_rx_byte,
+                                        g_c_frame_end, g_c_frame_error, g_c_refused, g_trig, g_adc);
+  g_spi_pins_seen |= g_trace[g_cyc] & ((1 << ELVER_PIN_MISO) | (1 << ELVER_PIN_MISO_OE));
+  g_cyc++;
+  g_c_frame_start = g_c_tx_load = g_c_rx_valid = g_c_rx_byte = 0;
+  g_c_frame_end = g_c_frame_error = g_c_refused = 0;
+  return taken;
+}
+
+static void cidle(int n) {
+  while (n-- > 0) cstep();
+}
+
+static void creset(void) {
+  g_rst = 0;
+  cidle(4);
+  g_rst = 1;
+  cidle(4);
+}
+
+/* A frame at the pace of a slow front end: frame start with the first load,
+ * then per byte 12 quiet cycles, its last-bit cycle with the next load and
+ * the byte cycle after it. end: 0 frame end after the last byte cycle, 1 frame
+ * end in the cycle of the last byte cycle, 2 framing error (mid-byte). rx gets
+ * nbytes + 1 taken bytes. Returns the step of the last byte cycle. */
+static long cframe(const uint8_t *tx, int nbytes, uint8_t *rx, int end) {
+  long last = -1;
+  int i, b;
+  g_c_frame_start = 1;
+  g_c_tx_load = 1;
+  b = cstep();
+  if (rx) rx[0] = (uint8_t)b;
+  for (i = 0; i < nbytes; i++) {
+    cidle(12);
+    g_c_tx_load = 1;
+    b = cstep();
+    if (rx) rx[i + 1] = (uint8_t)b;
+    g_c_rx_valid = 1;
+    g_c_rx_byte = tx[i];
+    last = g_cyc;
+    if (end == 1 && i == nbytes - 1) {
+      g_c_frame_end = 1;
+      cstep();
+      cidle(4);
+      return last;
+    }
+    cstep();
+  }
+  cidle(5);
+  if (end == 2) {
+    g_c_frame_error = 1;
+  } else {
+    g_c_frame_end = 1;
+  }
+  cstep();
+  cidle(4);
+  return last;
+}
+
+static long ccmd1(uint8_t c) { return cframe(&c, 1, NULL, 0); }
+
+static void cwrite(int addr, uint32_t w) {
+  uint8_t tx[5] = {0x10, (uint8_t)addr, (uint8_t)(w >> 16), (uint8_t)(w >> 8), (uint8_t)w};
+  cframe(tx, 5, NULL, 0);
+}
+
+static int cstatus(uint8_t *st) {
+  uint8_t tx[12] = {0x20}, rx[13];
+  cframe(tx, 12, rx, 0);
+  memcpy(st, rx + 2, 10);
+  check_eq(rx[0], rx[1], "cmd: summary in bytes 0 and 1");
+  return rx[0];
+}
+
+static void test_cmd_entry(void) {
+  uint8_t tx[6] = {0x01}, rx[13], st[10];
+  long k, before;
+  int sum;
+  elver_model_init(16, 16, 2, 750);
+  g_spi_pins_seen = 0;
+  creset();
+  cframe(tx, 6, rx, 0);
+  check(rx[0] == 0 && rx[1] == 0 && rx[2] == 0x45 && rx[3] == 0x53 && rx[4] == 0x01 && rx[5] == 0x00,
+        "cmd: READ_ID bytes");
+
+  /* RUN acts in its byte cycle: running_o and CAL_EN on the next edge */
+  cwrite(0, 0x900003);
+  cwrite(1, 0x900000);
+  k = ccmd1(0x30);
+  check(pin(k - 1, ELVER_PIN_RUNNING) == 0 && pin(k, ELVER_PIN_RUNNING) == 1 &&
+            pin(k, ELVER_PIN_DAC_CAL_EN) == 1,
+        "cmd: RUN byte cycle passed to step k: instruction 0 issues on edge k");
+  check(pin(k + 1, ELVER_PIN_RUNNING) == 0 && pin(k + 1, ELVER_PIN_DAC_CAL_EN) == 0, "cmd: HALT on edge k+1");
+  sum = cstatus(st);
+  check(sum == 0x40 && st[0] == 2 && st[3] == 0, "cmd: DONE, no flags");
+
+  /* refused: COLLISION on the edge of the pulse's cycle, summary bit 0 */
+  before = elver_model_flags();
+  g_c_refused = 1;
+  cstep();
+  check(before == 0 && elver_model_flags() == 0x80, "cmd: refused sets COLLISION on its edge");
+  check_eq(elver_model_tx_byte() & 1, 1, "cmd: COLLISION in the summary bit 0");
+  sum = cstatus(st);
+  check(st[3] == 0x80 && (sum & 1) == 1, "cmd: COLLISION in status byte 3 bit 7");
+  ccmd1(0x60);
+  check_eq(elver_model_flags(), 0, "cmd: CLEAR_FLAGS clears COLLISION");
+  /* refused in the byte cycle of CLEAR_FLAGS: the flag stays set */
+  g_c_frame_start = 1;
+  g_c_tx_load = 1;
+  cstep();
+  cidle(12);
+  g_c_tx_load = 1;
+  cstep();
+  g_c_rx_valid = 1;
+  g_c_rx_byte = 0x60;
+  g_c_refused = 1;
+  cstep();
+  cidle(3);
+  g_c_frame_end = 1;
+  cstep();
+  check_eq(elver_model_flags(), 0x80, "cmd: refused in the cycle of a clear stays set");
+  /* a refused pulse inside a frame leaves the frame alone */
+  g_c_refused = 1;
+  cstep();
+  ccmd1(0x60);
+  tx[0] = 0x01;
+  g_c_refused = 0;
+  cframe(tx, 6, rx, 0);
+  check(rx[2] == 0x45 && rx[5] == 0x00, "cmd: READ_ID after refused pulses");
+
+  /* framing: mid-byte end, end at a byte boundary before the command acts */
+  ccmd1(0x60);
+  tx[0] = 0x10;
+  tx[1] = 0x05;
+  tx[2] = 0x90;
+  tx[3] = 0x00;
+  tx[4] = 0x00;
+  cframe(tx, 2, NULL, 2);
+  cstatus(st);
+  check_eq(st[3], 0x10, "cmd: frame_error sets FRAMING");
+  ccmd1(0x60);
+  cframe(tx, 3, NULL, 0);
+  cstatus(st);
+  check_eq(st[3], 0x10, "cmd: WRITE_WORD ended after 3 bytes: FRAMING");
+  ccmd1(0x60);
+  /* the last byte's byte cycle in the cycle of the frame end: it acts */
+  cframe(tx, 5, NULL, 1);
+  cstatus(st);
+  check_eq(st[3], 0x00, "cmd: last byte cycle with frame end: no FRAMING");
+  {
+    uint8_t rd[6] = {0x11, 0x05, 0, 0, 0, 0};
+    cframe(rd, 6, rx, 0);
+    check_eq(((uint32_t)rx[3] << 16) | ((uint32_t)rx[4] << 8) | rx[5], 0x900000,
+             "cmd: the word written in the cycle of the frame end");
+  }
+  check_eq(g_spi_pins_seen, 0, "cmd: MISO and MISO_OE stay 0");
+}
+
+/* Parameters outside the specification's ranges abort elver_model_init. */
+static int init_aborts(int conv, int len, int div, int fine_div) {
+  pid_t pid;
+  int status;
+  fflush(stdout);
+  pid = fork();
+  if (pid < 0) return -1;
+  if (pid == 0) {
+    freopen("/dev/null", "w", stderr);
+    elver_model_init(conv, len, div, fine_div);
+    _exit(0);
+  }
+  if (waitpid(pid, &status, 0) != pid) return -1;
+  return WIFSIGNALED(status) && WTERMSIG(status) == SIGABRT;
+}
+
+static void test_init_ranges(void) {
+  static const int bad[][4] = {{2, 16, 2, 750},  {3, 16, 2, 750},  {5, 16, 2, 750},   {66, 16, 2, 750},
+                               {16, 7, 2, 750},  {16, 21, 2, 750}, {16, 16, 0, 750},  {16, 16, 3, 750},
+                               {16, 16, 18, 750}, {16, 16, 2, 1},  {16, 16, 2, 1025}};
+  static const int good[][4] = {{4, 8, 2, 2}, {64, 20, 16, 1024}, {8, 20, 4, 750}, {16, 12, 2, 5}};
+  unsigned i;
+  int ok = 1;
+  for (i = 0; i < sizeof bad / sizeof bad[0]; i++) {
+    if (init_aborts(bad[i][0], bad[i][1], bad[i][2], bad[i][3]) != 1) {
+      printf("  init(%d, %d, %d, %d) did not abort\n", bad[i][0], bad[i][1], bad[i][2], bad[i][3]);
+      ok = 0;
+    }
+  }
+  check(ok, "init: every value outside the specification's ranges aborts");
+  ok = 1;
+  for (i = 0; i < sizeof good / sizeof good[0]; i++) {
+    if (init_aborts(good[i][0], good[i][1], good[i][2], good[i][3]) != 0) {
+      printf("  init(%d, %d, %d, %d) aborted\n", good[i][0], good[i][1], good[i][2], good[i][3]);
+      ok = 0;
+    }
+  }
+  check(ok, "init: range limits and the regression sets are accepted");
+}
+
+static void begin_phase(int conv, int len, int div, int fine_div) {
+  elver_model_init(conv, len, div, fine_div);
+  g_rst = 1;
+  g_sck = 0;
+  g_cs = 1;
+  g_mosi = 0;
+  g_trig = 0;
+  g_adc = 0;
+  g_phase_start = g_cyc;
+}
+
 int main(void) {
-  elver_model_init();
+  begin_phase(16, 16, 2, 750);
   test_read_id_and_miso_oe();
   test_run_latency();
   test_sel();
@@ -736,6 +1216,18 @@ int main(void) {
   test_wait_trig();
   test_cmpw();
   test_read_time();
-  printf("%d passed, %d failed\n", g_pass, g_fail);
+  replay_cmd(g_phase_start, g_cyc, 16, 16, 2, 750, "defaults");
+
+  begin_phase(8, 20, 4, 750);
+  test_params_a();
+  replay_cmd(g_phase_start, g_cyc, 8, 20, 4, 750, "set A");
+
+  begin_phase(16, 12, 2, 5);
+  test_params_b();
+  replay_cmd(g_phase_start, g_cyc, 16, 12, 2, 5, "set B");
+
+  test_cmd_entry();
+  test_init_ranges();
+  printf("%d passed, %d failed (%ld steps)\n", g_pass, g_fail, g_cyc);
   return g_fail ? 1 : 0;
 }

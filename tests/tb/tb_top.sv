@@ -3,8 +3,16 @@
 // driver and an interpreter for the case files of tests/cases.
 `timescale 1ps / 1ps
 
-module tb_top;
+module tb_top
   import elver_pkg::*;
+#(
+    // Parameters of the design under test, given to elver_top and to the
+    // reference model alike (specification, section 4 "Parameters").
+    parameter int unsigned CONV_CYCLES_P = CONV_CYCLES,
+    parameter int unsigned DAC_FRAME_LEN_P = DAC_FRAME_LEN,
+    parameter int unsigned DAC_DIV_P = DAC_DIV,
+    parameter int unsigned FINE_DIV_P = FINE_DIV
+);
 
   // 49.152 MHz core clock, rising edges at CLK_LOW + k * CLK_PERIOD.
   localparam time CLK_PERIOD = 20345;
@@ -48,7 +56,12 @@ module tb_top;
   localparam logic [NUM_PINS-1:0] SAFE_MASK = 22'h00F9FF;
   localparam logic [NUM_PINS-1:0] SAFE_VALUE = 22'h0041FF;
 
-  import "DPI-C" function void elver_model_init();
+  import "DPI-C" function void elver_model_init(
+    input int conv_cycles,
+    input int dac_frame_len,
+    input int dac_div,
+    input int fine_div
+  );
   import "DPI-C" function int elver_model_step(
     input int rst_n,
     input int spi_sck,
@@ -91,7 +104,12 @@ module tb_top;
   logic                fail_pin;
   logic                cap_avail;
 
-  elver_top u_dut (
+  elver_top #(
+      .CONV_CYCLES_P  (CONV_CYCLES_P),
+      .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P),
+      .DAC_DIV_P      (DAC_DIV_P),
+      .FINE_DIV_P     (FINE_DIV_P)
+  ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .spi_sck_i    (spi_sck),
@@ -140,7 +158,7 @@ module tb_top;
   int unsigned                    log_count = 0;
 
   tb_adc #(
-      .CONV_CYCLES(CONV_CYCLES),
+      .CONV_CYCLES(CONV_CYCLES_P),
       .NUM_CH     (NUM_CH),
       .SAMPLE_W   (SAMPLE_W)
   ) u_adc (
@@ -156,7 +174,7 @@ module tb_top;
 
   // Deserializer on the design's DAC pins: the frames a real DAC would see.
   tb_dac #(
-      .FRAME_LEN(DAC_FRAME_LEN)
+      .FRAME_LEN(DAC_FRAME_LEN_P)
   ) u_dac (
       .clk_i  (clk_i),
       .clear_i(bench_clear),
@@ -168,7 +186,7 @@ module tb_top;
   // Deserializer on the model's predicted DAC pins: the words the design's
   // DAC must receive, compared at the end of each case, and +dac_words.
   tb_dac #(
-      .FRAME_LEN(DAC_FRAME_LEN)
+      .FRAME_LEN(DAC_FRAME_LEN_P)
   ) u_dac_model (
       .clk_i  (clk_i),
       .clear_i(bench_clear),
@@ -273,7 +291,8 @@ module tb_top;
     edge_count++;
     last_edge_time = $time;
     if (model_reinit) begin
-      elver_model_init();
+      elver_model_init(int'(CONV_CYCLES_P), int'(DAC_FRAME_LEN_P), int'(DAC_DIV_P),
+                       int'(FINE_DIV_P));
       model_reinit = 1'b0;
       model_live   = 1'b1;
     end
@@ -641,6 +660,7 @@ module tb_top;
     longint unsigned value2;
     real rvalue;
     int count;
+    bit bits_given;
     cmd = toks[0];
     case (cmd)
       "reset": begin
@@ -760,10 +780,13 @@ module tb_top;
         end
       end
       "frame": begin
-        count  = 0;
+        // bits=0 is a frame with CS_n low and no SCK pulse.
+        count = 0;
         value2 = 0;
+        bits_given = 1'b0;
         for (int i = 1; i < toks.size() && !case_failed; i++) begin
           if (toks[i].len() > 5 && toks[i].substr(0, 4) == "bits=") begin
+            bits_given = 1'b1;
             if (!parse_num(toks[i].substr(5, toks[i].len() - 1), value2)) begin
               fail_case($sformatf("line %0d: bad bit count", line_no));
             end
@@ -773,7 +796,7 @@ module tb_top;
           end
         end
         if (count == 0) fail_case($sformatf("line %0d: frame needs bytes", line_no));
-        if (value2 == 0) value2 = longint'(count * 8);
+        if (!bits_given) value2 = longint'(count * 8);
         if (value2 > longint'(count * 8))
           fail_case($sformatf("line %0d: bits= too large", line_no));
         if (!case_failed) begin
@@ -1134,7 +1157,7 @@ module tb_top;
       fail_case($sformatf(
                 "DAC received %0d frames that were not %0d bits (last had %0d)",
                 u_dac.bad_frames,
-                DAC_FRAME_LEN,
+                DAC_FRAME_LEN_P,
                 u_dac.last_bad_bits
                 ));
     end

@@ -17,10 +17,13 @@ One clock, 49.152 MHz; technology IHP SG13G2. The specification is
 | path | content |
 |---|---|
 | `doc/spec.rst` | specification: pins, parameters, instruction set and timing, loops, errors, host commands, records, FIFO rates, latency budgets, integration |
+| `doc/drain.rst` | AHB burst drain engine: pins, APB registers, records in memory, ring, commit and rewind rules, burst timing, throughput |
+| `doc/system.rst` | system top `elver_sys_top`: block diagram, ports, what attaches where |
+| `doc/jtag.rst` | JTAG front end (TAP, instructions, CMD frames, timing) and the command-port arbiter shared with SPI |
 | `rtl/` | the units (`elver_*.sv`, one module or interface per file), `elver.f` file list |
 | `rtl/checkers/` | bound SVA checker modules and their `bind`s, `checkers.f` (never synthesized) |
 | `rtl/lint/` | Verilator lint waivers (each with its reason), Yosys elaboration check |
-| `tests/model/` | C reference model (DPI-C) and its stand-alone self-test |
+| `tests/model/` | C reference model (DPI-C; parameters at initialisation; SPI-pin and command-port entries) and its stand-alone self-test |
 | `tests/tb/` | top-level testbench: model comparison on every cycle, SPI host, behavioral ADC and DAC |
 | `tests/unit/` | unit benches, each with its own reference written from the specification |
 | `tests/cases/` | directed test cases (inputs written by the project) |
@@ -46,7 +49,7 @@ Debian packages it needs):
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` lint of the design with the waiver file, slang `-Werror` on the design and checkers, Verible format check of every `.sv` |
-| `make test` | builds the top-level bench once and runs the model self-test, the unit benches, every directed case, the sigrok DAC decode, and 2,000 random programs; ends with `N passed, N failed` |
+| `make test` | builds the top-level bench at the default parameters and at two other parameter sets and runs the model self-test, the unit benches, every directed case, the sigrok DAC decode and 2,000 random programs at the defaults, then at each other set the directed cases that apply and 500 random programs; ends with `N passed, N failed` |
 | `make elab` | Yosys `read_slang` of the whole design; fails on a latch, combinational loop, undriven or multiply driven net or an asynchronous reset |
 | `make formal` | every `formal/*.sby` (outside CI) |
 | `make synth` | OpenROAD flow to floorplan on IHP SG13G2 and a report of cells, area and worst paths (outside CI) |
@@ -56,8 +59,8 @@ All output goes under `build/`; the flow runs in `FLOW_WORK` (default
 
 ## What works today
 
-Every unit of the architecture is built and wired into `elver_top` with its
-final flat ports. On the last run of `make test`:
+Every unit of the specification (section 1, "Units") is built and wired into
+`elver_top` with its final flat ports. On the last run of `make test`:
 
 - the model self-test and every unit bench in `tests/unit/` passed (each unit
   against its own reference written from the specification, every output
@@ -67,6 +70,13 @@ final flat ports. On the last run of `make test`:
   `corner_*` cases) and in 2,000 of 2,000 random programs (four named seeds,
   alpha to delta), with the bound checkers and random initial state on;
 - the sigrok-cli SPI decoder decoded the same DAC words as the model expects;
+- at the two other parameter sets that `make test` also builds, set A
+  (CONV_CYCLES 8, DAC_FRAME_LEN 20, DAC_DIV 4, FINE_DIV 750) and set B
+  (CONV_CYCLES 16, DAC_FRAME_LEN 12, DAC_DIV 2, FINE_DIV 5), every output pin
+  and capture push matched the model on every cycle in the directed cases that
+  apply (46 at set A, 37 at set B) and in 500 of 500 random programs each
+  (seeds echo and foxtrot); these figures are from the runner's `--only sets`
+  part, run on its own;
 - the measured targets (test `latency`, run by `make test`):
 
 | figure | measured | target |
@@ -102,23 +112,23 @@ Synthesis (`make synth`, to floorplan, outside CI), IHP SG13G2, slow corner,
 
 A line and a reason each. None fails CI.
 
-- The cell count (23,897 at floorplan) is above the 10,000 to 20,000 cells the
-  architecture expects; the two memories are flop arrays of 4,096 bits in all.
-  Not a figure of the statement of work; not reduced yet.
-- Only the default parameters (CONV_CYCLES 16, DAC_FRAME_LEN 16, DAC_DIV 2,
-  FINE_DIV 750, CAP_DEPTH 64) are verified at the top level; the model is
-  compiled for them.
-- Coverage, mutation and `make pnr` targets (the later CI and release steps of
-  the statement of work) are not built yet; no gate-level simulation has been
-  run.
+- The cell count (23,897 at floorplan) is high for a block of this size; the
+  two memories are flop arrays of 4,096 bits in all. Not a figure of the
+  specification; not reduced yet.
+- Besides the defaults, the top level runs at two parameter sets only (set A
+  and set B above); other values of the specification's legal ranges, and
+  CAP_DEPTH other than 64, are not run. The directed cases whose expectations
+  are written for the default timing are not run at these sets (6 at set A,
+  15 at set B; `EXCLUDED_AT_SETS` in `tests/run_tests.py` gives each with its
+  reason).
+- Coverage, mutation and `make pnr` targets are not built yet; no gate-level
+  simulation has been run.
 - Random stops rarely cut a DAC frame: of the 2,000 random programs, 131 stop
   a program that sends DAC frames and 8 cut one. ABORT in the middle of a
   frame and on the edge of its last SCK fall are covered by the directed
   cases `abort_dac`, `dac_vcd` and `corner_dac_last_fall`.
 - The behavioral ADC's contention and "capture while undriven" checks run in
   every case but have not been seen firing on a planted fault.
-- A frame with no complete byte (CS_n low with no SCK pulse) is specified but
-  not exercised by any case.
 - Some bound assertions have not been seen firing on a planted fault; they are
   listed in `formal/README.md`.
 - The loop-stack checker binds to the fetch unit's internal register names,

@@ -53,7 +53,7 @@ high, DAC SCK low, SDO low, CAL_EN low.
 |---|---|
 | `a_reset_safe` | `rst_ni` sampled low on an edge: the pins are safe after that edge (section 7, reset on its first edge) |
 | `a_abort_safe` | ABORT in a cycle in which the state is RUNNING: after the next edge the pins are safe and the state is ABORTED (section 7) |
-| `a_abort_safe_held` | the pins are still safe one edge later, so the safe state is reached within two cycles and kept (statement of work, bad input) |
+| `a_abort_safe_held` | the pins are still safe one edge later, so the safe state is reached within two cycles and kept (specification, section 7, "Safe state") |
 | `a_running_state` | `running_o` equals state == RUNNING (section 3 pin table); invariant that makes the proof inductive |
 | `a_stopped_safe` | while the state is not RUNNING the pins are safe (section 7: the safe state is the state after every stop); invariant that makes the proof inductive and covers HALT and error halts |
 

@@ -29,7 +29,7 @@ an unknown keyword fails the case.
 | `time` | READ_TIME frame |
 | `load_time COARSE FINE` | LOAD_TIME frame |
 | `stream N` | STREAM frame of N records |
-| `frame BYTE [BYTE ...] [bits=N]` | raw frame, cut after N bits when given |
+| `frame BYTE [BYTE ...] [bits=N]` | raw frame, cut after N bits when given; `bits=0` is CS_n low with no SCK pulse |
 | `trig LEVEL` | set trig_i |
 | `trig_pulse DELAY WIDTH` | in the background: after DELAY cycles raise trig_i for WIDTH cycles |
 | `wait_stop MAX` | wait until running_o is low, failing after MAX cycles |
@@ -73,3 +73,14 @@ first edge after which the pins are in the safe state. The bench prints
 `MEASURE NAME edges=E ns=T max=MAX` and fails the case when E > MAX, when the
 pins are already safe at a `safe` reference, when the measurement is re-armed
 before it completes, or when it has not completed by the end of the case.
+
+## Other parameter sets
+
+`tests/run_tests.py` also runs these cases on benches built at two other
+parameter sets (`PARAM_SETS` there). A case whose expectations are written
+for the default timing (cycle-aimed stops, 16-bit DAC words, fine times at 750
+cycles a tick) is not run at a set; `EXCLUDED_AT_SETS` in the runner lists
+each such case, its sets and the reason, and the runner prints the list; a
+new case of that kind goes on the list, else it fails at the other sets.
+Cases whose expectations hold at any parameters (host commands, errors,
+flags, the `spi_no_byte` and `spi_part_byte` frames) run at every set.

@@ -17,8 +17,19 @@ every case.
 
     python3 tests/run_tests.py
 
-builds into `build/test/` and ends with one line `N passed, N failed`. The
-simulator takes these plusargs:
+builds into `build/test/` and ends with one line `N passed, N failed`.
+`--only PART` (repeatable: `selftest`, `units`, `directed`, `random`, `sets`),
+`--build-dir DIR` and `--jobs N` run a part of it, in another folder, on fewer
+cores.
+
+`tb_top` has the design parameters `CONV_CYCLES_P`, `DAC_FRAME_LEN_P`,
+`DAC_DIV_P` and `FINE_DIV_P` (defaults from `elver_pkg`); it passes them to
+`elver_top` and to `elver_model_init`, and sizes the behavioral ADC and DAC
+with them. The runner builds the defaults into `build/test/obj/` and each
+other parameter set into `build/test/obj_<set>/` (Verilator `-G`), with the
+set's random programs in `build/test/random_<set>/`.
+
+The simulator takes these plusargs:
 
 | plusarg | effect |
 |---|---|
