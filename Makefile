@@ -33,9 +33,9 @@ lint-verilator:
 # The checkers are linted with the design they bind to.
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_F) $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
-	slang --top elver_drain_top -Werror -f rtl/drain/drain.f
+	slang --top elver_drain_top -Werror -f rtl/drain/drain.f -f rtl/checkers/drain_checkers.f
 	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f
-	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F)
+	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f
 
 # verible-verilog-format checks one file at a time; report every offender.
 lint-format:
@@ -74,6 +74,22 @@ synth:
 	  > $(CURDIR)/$(BUILD)/synth/report.log 2>&1 || { tail -40 $(CURDIR)/$(BUILD)/synth/report.log; exit 1; }
 	sed -n '/^=== elver report/,$$p' $(BUILD)/synth/report.log | tee $(BUILD)/synth/report.txt
 	grep -q '^=== elver report end' $(BUILD)/synth/report.txt
+
+# Drain engine throughput (drain engine specification, section 9): sustained
+# records per second with back-to-back SAMPLE records at 0 and 4 wait states,
+# burst latency and FIFO level; fails on an overflow or a missed bound.
+DRAIN_RATE_DIR := $(BUILD)/drain_ver/rate
+.PHONY: drain-rate
+drain-rate:
+	mkdir -p $(DRAIN_RATE_DIR)
+	verilator --binary --timing -j 2 --top-module tb_drain --timescale 1ps/1ps \
+	  --x-initial unique --x-assign unique --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -Mdir $(DRAIN_RATE_DIR) -o tb_drain $$(cat tests/unit/tb_drain.f) \
+	  > $(DRAIN_RATE_DIR)/build.log 2>&1 || { tail -20 $(DRAIN_RATE_DIR)/build.log; exit 1; }
+	$(DRAIN_RATE_DIR)/tb_drain +rate_only +verilator+rand+reset+2 > $(DRAIN_RATE_DIR)/run.log 2>&1 \
+	  || { tail -20 $(DRAIN_RATE_DIR)/run.log; exit 1; }
+	grep '^MEASURE' $(DRAIN_RATE_DIR)/run.log
+	grep -q '^PASS tb_drain' $(DRAIN_RATE_DIR)/run.log
 
 # Only the folders these targets write: build/ also holds other work.
 clean:

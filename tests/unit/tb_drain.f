@@ -1,0 +1,13 @@
+rtl/elver_pkg.sv
+rtl/elver_ram_1r1w.sv
+rtl/drain/elver_drain_pkg.sv
+rtl/drain/elver_drain_cfg_if.sv
+rtl/drain/elver_drain_xfer_if.sv
+rtl/drain/elver_drain_regs.sv
+rtl/drain/elver_drain_ctrl.sv
+rtl/drain/elver_drain_ahb.sv
+rtl/drain/elver_drain_top.sv
+rtl/checkers/elver_ahb_master_chk.sv
+rtl/checkers/elver_apb_slave_chk.sv
+rtl/checkers/drain_binds.sv
+tests/unit/tb_drain.sv
