@@ -55,8 +55,14 @@ elab:
 
 formal:
 	@sbys=$$(ls formal/*.sby 2>/dev/null) || { echo "no formal/*.sby" >&2; exit 1; }; \
-	bad=0; for f in $$sbys; do \
-	  sby -f -d $(BUILD)/formal/$$(basename "$$f" .sby) "$$f" || { echo "FAILED: $$f"; bad=1; }; \
+	mkdir -p $(BUILD)/formal; bad=0; \
+	for f in $$sbys; do \
+	  name=$$(basename "$$f" .sby); log=$(BUILD)/formal/$$name.log; start=$$(date +%s); rc=0; \
+	  timeout -k 10 300 sby -f -d $(BUILD)/formal/$$name "$$f" > "$$log" 2>&1 || rc=$$?; \
+	  status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$$log" | tail -n 1); \
+	  secs=$$(( $$(date +%s) - start )); \
+	  if [ "$$rc" -eq 0 ] && [ "$$status" = PASS ]; then echo "PASS $$f ($$secs s)"; \
+	  else echo "FAIL $$f: $${status:-no result} (rc $$rc, $$secs s, $$log)"; bad=1; fi; \
 	done; exit $$bad
 
 # The stock flow writes into its working folder, so it runs on a copy of the

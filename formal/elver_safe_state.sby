@@ -1,5 +1,6 @@
 # Reset and ABORT to the safe state, proved by k-induction on exec, ADC port and DAC serializer.
 [options]
+timeout 120
 mode prove
 depth 12
 

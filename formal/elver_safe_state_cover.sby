@@ -1,5 +1,6 @@
 # Cover run of the safe-state harness: ABORT while running, mid-DAC and with an OE low, and HALT.
 [options]
+timeout 120
 mode cover
 depth 12
 

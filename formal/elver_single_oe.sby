@@ -1,5 +1,6 @@
 # At most one ADC output enable low, proved by k-induction on elver_adc_port.
 [options]
+timeout 120
 mode prove
 depth 8
 

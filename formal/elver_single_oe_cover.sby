@@ -1,5 +1,6 @@
 # Cover run of the single-OE harness: a channel enable and the HK enable reach low.
 [options]
+timeout 120
 mode cover
 depth 8
 

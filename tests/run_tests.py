@@ -84,9 +84,19 @@ def report(name, passed, detail=""):
 
 
 def read_filelist(path):
+    """Source paths of a file list, relative to the repository root; a line
+    "-f LIST" reads that list in its place, as the simulators and slang do."""
+    sources = []
     with open(path, encoding="ascii") as flist:
-        return [os.path.join(ROOT, line.strip()) for line in flist
-                if line.strip() and not line.startswith("//")]
+        for line in flist:
+            entry = line.strip()
+            if not entry or entry.startswith("//"):
+                continue
+            if entry.startswith("-f "):
+                sources += read_filelist(os.path.join(ROOT, entry[3:].strip()))
+            else:
+                sources.append(os.path.join(ROOT, entry))
+    return sources
 
 
 def build(obj="obj", params=None, jobs=None):

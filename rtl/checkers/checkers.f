@@ -1,3 +1,7 @@
 rtl/checkers/elver_top_chk.sv
 rtl/checkers/elver_seq_fetch_chk.sv
+rtl/checkers/elver_ram_1r1w_chk.sv
+rtl/checkers/elver_cap_fifo_chk.sv
+rtl/checkers/elver_host_chk.sv
+rtl/checkers/elver_spi_slave_chk.sv
 rtl/checkers/elver_binds.sv

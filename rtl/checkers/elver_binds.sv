@@ -1,5 +1,7 @@
 // Attaches the elver-seq checkers to the design: the top-level checker reads
-// the flat pins and interface signals, the fetch checker its loop stack.
+// the flat pins and interface signals; the unit checkers (fetch, RAM, FIFO,
+// host controller, SPI slave) bind to their units, so every bench that lists
+// the checkers gets them with the unit.
 bind elver_core elver_top_chk u_top_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -53,13 +55,90 @@ bind elver_core elver_top_chk u_top_chk (
 );
 
 bind elver_seq_fetch elver_seq_fetch_chk u_seq_fetch_chk (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .inner_valid(inner_valid_q),
-    .inner_start(inner_q.start),
-    .inner_last (inner_q.last),
-    .outer_valid(outer_valid_q),
-    .outer_start(outer_q.start),
-    .outer_last (outer_q.last),
-    .flush      (instr.flush)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .inner_valid (inner_valid_q),
+    .inner_start (inner_q.start),
+    .inner_last  (inner_q.last),
+    .outer_valid (outer_valid_q),
+    .outer_start (outer_q.start),
+    .outer_last  (outer_q.last),
+    .flush       (instr.flush),
+    .issue       (instr.issue),
+    .d_valid     (instr.valid),
+    .d_pc        (instr.instr.pc),
+    .fly_valid   (fly_valid_q),
+    .fly_pc      (fly_pc_q),
+    .fly_written (fly_written_q),
+    .fly_is_loop (is_loop),
+    .fly_err     (fly_instr.err),
+    .host_access (host_access),
+    .rd_pending  (rd_pending_q),
+    .ram_conflict(u_prog_ram.u_ram_chk.conflict_q)
+);
+
+// Both memories: the RAM checker flags a read of the address written on the
+// same edge; the users' checkers (fetch above, FIFO below) assert that such a
+// word is never used.
+bind elver_ram_1r1w elver_ram_1r1w_chk #(
+    .AW(AW)
+) u_ram_chk (
+    .clk_i  (clk_i),
+    .we_i   (we_i),
+    .waddr_i(waddr_i),
+    .raddr_i(raddr_i)
+);
+
+bind elver_cap_fifo elver_cap_fifo_chk u_cap_fifo_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .push_valid        (push.push),
+    .push_pair_first   (push.pair_first),
+    .push_pair_second  (push.pair_second),
+    .capr_take         (capr.take),
+    .capr_commit       (capr.commit),
+    .capr_rewind       (capr.rewind),
+    .capr_clear_fifo   (capr.clear_fifo),
+    .capr_clear_flags  (capr.clear_flags),
+    .capr_head_valid   (capr.head_valid),
+    .capr_level        (capr.level),
+    .capr_overflow     (capr.overflow),
+    .capr_dropped_count(capr.dropped_count),
+    .capr_pending      (capr.pending),
+    .wr_ptr            (wr_ptr_q),
+    .rd_ptr            (rd_ptr_q),
+    .cm_ptr            (cm_ptr_q),
+    .cm_ptr_next       (cm_ptr_next),
+    .ram_we            (u_ram.we_i),
+    .ram_conflict      (u_ram.u_ram_chk.conflict_q)
+);
+
+bind elver_host_ctrl elver_host_chk u_host_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_frame_start (cmd.frame_start),
+    .cmd_rx_valid    (cmd.rx_valid),
+    .cmd_rx_byte     (cmd.rx_byte),
+    .cmd_frame_end   (cmd.frame_end),
+    .cmd_frame_error (cmd.frame_error),
+    .prog_wr_en      (prog.wr_en),
+    .prog_rd_req     (prog.rd_req),
+    .ctrl_run        (ctrl.run),
+    .ctrl_abort      (ctrl.abort),
+    .ctrl_clear_flags(ctrl.clear_flags),
+    .ctrl_run_ok     (ctrl.run_ok),
+    .ctrl_state      (ctrl.state),
+    .time_load       (tbase.load),
+    .capr_clear_fifo (capr.clear_fifo)
+);
+
+bind elver_spi_slave elver_spi_slave_chk u_spi_slave_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sck_sync       (sck_sync),
+    .cs_n_sync      (cs_n_sync),
+    .cmd_frame_start(cmd.frame_start),
+    .cmd_rx_valid   (cmd.rx_valid),
+    .cmd_frame_end  (cmd.frame_end),
+    .cmd_frame_error(cmd.frame_error)
 );

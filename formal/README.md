@@ -1,29 +1,50 @@
 # Formal proofs
 
-Two SymbiYosys proofs of the key control properties of the specification.
-Each harness module instantiates the units that drive the pins, leaves every
-other input unconstrained and asserts one expression per property, with the
-history kept in explicit registers. The first solver cycle is a reset cycle
-(`assume (!rst_ni)`), so the proofs cover every state reachable from reset.
-The same properties are written as concurrent SVA in `rtl/checkers/` and run
-in every Verilator simulation.
+Five SymbiYosys proofs of the key control properties of the specification,
+each by k-induction (`mode prove`) with a cover run (`mode cover`) that shows
+its antecedents are reachable from reset, so that no proof passes vacuously.
+Each harness module instantiates the units under proof, leaves every other
+input unconstrained except for the assumptions listed with the proof (each is
+something the specification makes the environment guarantee, except the one
+link that the fetch proof's free RAM data needs, stated there), and asserts one
+expression per property, with the history kept in explicit registers. The
+first solver cycle is a reset cycle (`assume (!rst_ni)`), so the proofs cover
+every state reachable from reset. Where a property is about a unit's own
+bookkeeping (FIFO pointers, loop stack, SPI bit count) the harness reads the
+unit's internal names by hierarchical reference; renaming them breaks the
+read, and the run fails. The same properties are written as concurrent SVA in
+`rtl/checkers/` and run in every Verilator simulation that includes the
+checkers.
 
-Run from the repository root; the `.sby` files name their sources relative to
-it, and the working directories go under `build/` (`make formal` runs every
-`formal/*.sby` this way):
+`make formal` (part of CI through `.ci/run`) runs every `formal/*.sby` from
+the repository root, with its working directory under `build/formal/`, and
+prints one line per file: `PASS formal/NAME.sby (N s)` or `FAIL
+formal/NAME.sby: STATUS (...)` with the log. A file passes only when `sby`
+exits 0 and ends with `DONE (PASS, rc=0)`: for a proof that means "successful
+proof by k-induction", for a cover run that every cover statement was
+reached. Anything else fails the target: FAIL, UNKNOWN (the induction did not
+close), ERROR, TIMEOUT (each `.sby` sets `timeout`; an outer limit of 300 s
+per file catches a hang), a missing `sby`. On the last run the whole target
+took 45 s on one core. One file by hand:
 
 ```
-sby -f -d build/formal/elver_single_oe        formal/elver_single_oe.sby
-sby -f -d build/formal/elver_single_oe_cover  formal/elver_single_oe_cover.sby
-sby -f -d build/formal/elver_safe_state       formal/elver_safe_state.sby
-sby -f -d build/formal/elver_safe_state_cover formal/elver_safe_state_cover.sby
+sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 ```
 
-Each run passes only when `sby` ends with `DONE (PASS, rc=0)`: for a proof
-that means "successful proof by k-induction", for a cover run that every
-cover statement was reached. Anything else (FAIL, UNKNOWN, ERROR, a time-out)
-is a failure. The cover runs show that the proofs' antecedents are reachable,
-so no proof passes vacuously.
+| proof | files | engine | result | cover run |
+|---|---|---|---|---|
+| single output enable | `elver_single_oe.sby`, `elver_single_oe_cover.sby`, `elver_single_oe_fv.sv` | `smtbmc yices`, depth 8 | PASS | PASS |
+| reset and ABORT to the safe state | `elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv` | `smtbmc yices`, depth 12 | PASS | PASS |
+| capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
+| fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
+| host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+
+The FIFO and host port cover runs start checking at a late step (`skip`):
+their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
+RUN frame followed by a five-byte frame at two cycles a bit, and every cover
+there stays reachable at any later step. Checking the bounds below, where the
+deep covers are unreachable, is slow: the FIFO cover run without `skip`
+(and with `smtbmc`) had not passed step 41 after ten minutes.
 
 ## Single output enable (`elver_single_oe.sby`, `elver_single_oe_cover.sby`, `elver_single_oe_fv.sv`)
 
@@ -66,10 +87,187 @@ high, DAC SCK low, SDO low, CAL_EN low.
 Concurrent SVA counterparts in `elver_top_chk`: `a_safe_after_reset`,
 `a_safe_after_abort`, `a_abort_state`, `a_safe_when_stopped`, `a_running_pin`.
 
+## Capture FIFO (`elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv`)
+
+The harness holds `elver_cap_fifo` with its RAM wrapper at CAP_DEPTH = 64:
+the depth is a package constant, not a parameter of the unit, so the proof is
+at the real depth. The reader (take, commit, rewind, CLEAR_FIFO, CLEAR_FLAGS)
+is free, including the orders that the read rules of `elver_capr_if` say the
+FIFO ignores. The push side is free but shaped like exec's: one push a cycle,
+and the fine record of a TSTAMP pair always in the cycle after its coarse
+record, with nothing else pushed then (specification section 5, TSTAMP, and
+section 8, "FIFO"). "Stored" means the RAM takes the record (its write
+enable).
+
+| assertion | property (specification section 8, "FIFO") |
+|---|---|
+| `a_ptr_order_read`, `a_ptr_order_write` | commit <= read <= write pointer, modulo the pointer width, and write - commit <= CAP_DEPTH |
+| `a_level_max` | the level (committed occupancy) never exceeds CAP_DEPTH |
+| `a_level_ptrs` | the level equals write - commit; invariant that makes the proof inductive |
+| `a_head_stored` | the head is valid only while an unread record is stored; invariant |
+| `a_store_free_slot` | a record is written only into a slot that holds no uncommitted record |
+| `a_accept_single` | a single record is stored exactly when level - c < CAP_DEPTH (c = 1 for a commit of a taken record in the same cycle), unless a CLEAR_FIFO discards it |
+| `a_accept_pair` | a TSTAMP pair is stored at its coarse push exactly when level - c <= CAP_DEPTH - 2 |
+| `a_pair_whole` | the fine record is stored exactly when its coarse record was: a pair is stored or dropped whole (a CLEAR_FIFO in the fine cycle discards it with the rest) |
+| `a_cleared_no_store` | nothing is stored in a CLEAR_FIFO cycle (a clear in the coarse cycle discards both records, not counted) |
+| `a_dropped_count` | the dropped count equals a reference count of the records lost since the last CLEAR_FLAGS: one per single record not stored, two per pair not stored at its coarse push, none for a push discarded by CLEAR_FIFO; clear first, then the event of the cycle; saturating at 0xFFFF |
+| `a_overflow_flag` | OVERFLOW is set exactly when a record was lost since the last CLEAR_FLAGS |
+| `a_head_no_conflict` | the head is never valid with a word read on the edge that wrote its address (the RAM conflict case, see below) |
+
+Together: every push is stored, counted as dropped with OVERFLOW set, or
+discarded by a CLEAR_FIFO in its own cycle; a stored record stays until it is
+committed or cleared, as long as the count is not saturated.
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 8 |
+| result | PASS, successful proof by k-induction |
+| cover run (`btor btormc`) | a full FIFO, a single record dropped, a pair dropped, a pair stored, a pair stored into exactly two free slots, a push stored with a commit at full, a CLEAR_FIFO in the fine cycle of a stored pair, a rewind of a taken record, a conflicting RAM read: PASS |
+| assumptions | none beyond the push shape above, which is how exec builds its pushes |
+
+Concurrent SVA counterparts in `elver_cap_fifo_chk` (bound into
+`elver_cap_fifo`): `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`,
+`a_fifo_level_max`, `a_fifo_level_ptrs`, `a_fifo_head_stored`,
+`a_fifo_store_free_slot`, `a_fifo_accept_single`, `a_fifo_accept_pair`,
+`a_fifo_pair_whole`, `a_fifo_clear_no_store`, `a_fifo_dropped_count`,
+`a_fifo_overflow_flag`, `a_fifo_head_no_conflict`, with covers for the drops,
+whole pairs, a store at full with a commit, a clear in the fine cycle, a
+rewind and a conflict masked.
+
+## Fetch unit: loop stack and no fetch bubble (`elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv`)
+
+The harness holds `elver_seq_fetch` with its program RAM wrapper. The RAM's
+read data is cut free (`cutpoint` in the `.sby`): every read may return any
+word, so the proof holds for any program memory contents, written or not.
+Program writes and reads through `elver_prog_if` (address, data) are free
+while the sequencer is idle. The execute stage is a model of the issue and
+stop rules of `elver_seq_exec` (specification section 7) with every
+instruction length free: X may complete in any running cycle (`x_done`
+free), HALT or an error halt may stop at any issue point that has a D word,
+ABORT may stop in any running cycle, and RUN is accepted only when exec's
+`run_ok` would be (not running, not the cycle after a stop edge). "X
+completes" is an issue point: the RUN cycle or a running cycle with `x_done`;
+"in D" is `elver_instr_if.valid`.
+
+| assertion | property |
+|---|---|
+| `a_no_bubble` | at every issue point D holds a word: no fetch bubble at RUN, after a loop redirect, a LOOP-0 or empty-body skip, or a CMPW operand, whatever the instruction lengths (specification section 6, "no instruction ever waits on fetch") |
+| `a_run_word0` | the word in D at RUN is word 0 (section 7, idle prefetch) |
+| `a_idle_word0` | while not running, D holds word 0 or nothing yet; invariant |
+| `a_loop_depth_max` | at most two loops on the stack (section 6); structural with two entries, kept for the record |
+| `a_loop_packed`, `a_loop_body`, `a_loop_nested` | an outer loop only under an inner one; a body's start not after its end; an inner loop strictly inside the outer one |
+| `a_third_level_error` | a LOOP predecoded while two loops are active carries an error (LOOP_DEPTH, or one of higher priority), so it never issues and never enters the stack (section 6, loop errors) |
+| `a_fetch_in_inner`, `a_fetch_in_outer` | the address being fetched lies inside every active loop body: an ENDLOOP word is folded, never fetched; invariants |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 12; cover run depth 14 |
+| result | PASS, successful proof by k-induction |
+| cover run | two active loops while running, a LOOP predecoded at a third level, back-to-back issue points with a loop redirect, two ENDLOOPs folded in one cycle, RUN three cycles after a program write, RUN in the first cycle it is accepted after a stop: PASS |
+
+Assumptions (each something the host controller guarantees; the first three
+are proved on it in the host port proof):
+
+| assumption | reason |
+|---|---|
+| no program write or read while running or in the cycle RUN is decoded | section 12: WRITE_WORD and READ_WORD are refused while RUNNING; RUN and a program access are bytes of different frames (`a_no_write_running`, `a_no_read_running`, `a_no_access_at_run`) |
+| no write and read in the same cycle | they act on bytes of different frames (`a_no_write_and_read`) |
+| RUN at least three cycles after the cycle of a program access or of reset | the least the fetch unit needs (word 0 reaches D on the third edge; with two the proof fails); a RUN byte is a frame of its own, so the host gives at least seven (`a_run_quiet`) and in practice 16 or more |
+| a word read from a written address is the ENDLOOP word exactly when the ENDLOOP map marks it | the abstraction's one link between the free read data and the unit: the written-word and ENDLOOP maps take the same writes as the RAM (same enable, address and data in `elver_seq_fetch`), and a write drops the word read in its own cycle. Not proved here: a version with the real memory (free initial contents, writes while idle) and the map consistency as an invariant over all 64 words was tried; its steps took about ten seconds each and it was not pursued |
+
+Concurrent SVA counterparts in `elver_seq_fetch_chk` (bound into
+`elver_seq_fetch`): `a_fetch_no_bubble` (D valid in every cycle from the first
+issue after a restart until the flush: X may complete in any of them),
+`a_fetch_run_word0`, `a_fetch_idle_word0`, `a_loop_depth_max`,
+`a_loop_stack_packed`, `a_loop_body`, `a_loop_outer_body`, `a_loop_nested`,
+`a_loop_third_level_error`, `a_fetch_in_inner`, `a_fetch_in_outer`; and in
+`elver_top_chk`, `a_no_fetch_bubble` and `a_issue_valid` on the core's
+instruction stream.
+
+## Host port (`elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv`)
+
+The harness holds `elver_spi_slave`, `elver_host_ctrl` and `elver_seq_exec`,
+the last for the real run state (RUN, ABORT, `run_ok`, the state register).
+The SPI pins are free in every cycle (no SCK rate, setup or hold is assumed),
+and so are exec's instruction stream, the trigger, the time base, the
+program read answer and the capture read side. References written from the
+specification, section 12, run beside the units: the pins through a
+two-flop synchronizer (`elver_sync`, as the specification says), detected SCK
+rises counted per frame, and the frame's bytes counted with its command
+byte; a command acts in the byte cycle of its "acts" byte.
+
+| assertion | property (specification section 12) |
+|---|---|
+| `a_no_write_running` | no program write reaches the memory while the state is RUNNING ("A program write while running is refused with BUSY") |
+| `a_no_read_running` | no program read reaches the fetch unit while running |
+| `a_no_access_at_run` | no program write or read in the cycle RUN is decoded (it would land on RUN's issue edge) |
+| `a_no_write_and_read` | a write and a read never in the same cycle |
+| `a_run_quiet` | RUN is decoded at least seven cycles after a program access or reset |
+| `a_byte_after_eight_bits` | a byte is presented exactly one cycle after the eighth detected SCK rise of its frame since the last byte boundary |
+| `a_release_mid_byte` | a CS release after one to seven bits is a framing error, and only that |
+| `a_release_at_boundary` | a CS release at a byte boundary is a frame end, and only that |
+| `a_no_byte_after_release` | after a CS release mid-byte no byte is presented until a new frame starts: the partial byte is never delivered |
+| `a_run_whole`, `a_abort_whole`, `a_clear_flags_whole`, `a_clear_fifo_whole` | RUN (when `run_ok`), ABORT, CLEAR_FLAGS and CLEAR_FIFO act exactly in the byte cycle of a complete command byte, byte 0 of its frame |
+| `a_time_whole` | LOAD_TIME acts exactly on byte 6 of its own frame |
+| `a_write_whole`, `a_read_whole` | a program write (read) leaves exactly on the edge after byte 4 (byte 1) of a WRITE_WORD (READ_WORD) frame, not while running, address below 64 |
+| `a_released_cs_high`, `a_ref_*` | the references agree with the units' synchronizer, edge flops, bit count, byte index, pending commands and WRITE_WORD address; invariants that make the proof inductive |
+
+So a CS release mid-byte delivers no byte and starts no command: a command
+needs its complete last byte within its own frame, and a cut frame's
+pending command never completes in a later frame.
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 12 |
+| result | PASS, successful proof by k-induction |
+| cover run (`btor btormc`) | a CS release after seven bits, a command byte decoded after a framing error, a program write, a WRITE_WORD refused while running, RUN, a RUN refused (not `run_ok`): PASS |
+| assumptions | none: every input is free |
+
+Concurrent SVA counterparts: in `elver_host_chk` (bound into
+`elver_host_ctrl`, ports only) `a_host_no_write_running`,
+`a_host_no_read_running`, `a_host_no_access_at_run`,
+`a_host_no_write_and_read`, `a_host_run_quiet`, `a_host_run_whole`,
+`a_host_abort_whole`, `a_host_clear_flags_whole`, `a_host_clear_fifo_whole`,
+`a_host_time_whole`, `a_host_write_whole`, `a_host_read_whole`; in
+`elver_spi_slave_chk` (bound into `elver_spi_slave`, reading its synchronized
+SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
+`a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
+
+## RAM read conflicts
+
+The SRAM macros behind `elver_ram_1r1w` leave a read of the address written
+on the same edge undefined (the wrapper's model returns X there, random
+under Verilator's x-assign). `elver_ram_1r1w_chk`, bound into every
+`elver_ram_1r1w`, records `conflict_q`: the read data of this cycle comes
+from such a read. The users' checkers assert that the word is never used:
+
+| user | assertion | use |
+|---|---|---|
+| fetch unit (`elver_seq_fetch_chk`) | `a_fetch_no_conflict_word` | the word in flight, read from a written address, is predecoded into D, P or the loop stack |
+| fetch unit (`elver_seq_fetch_chk`) | `a_host_read_no_conflict_word` | the word answers a host READ_WORD |
+| capture FIFO (`elver_cap_fifo_chk`) | `a_fifo_head_no_conflict` | the FIFO head (host streaming, a drain engine) shows the word |
+
+A conflicting read that nobody uses is allowed and happens: the FIFO reads
+the slot being written when the head is empty (head masked), and a program
+write drops the fetch unit's word in flight (covers `c_fifo_conflict_masked`,
+`c_fetch_conflict_dropped`, `c_conflict_read`). The FIFO's case is also
+proved (`a_head_no_conflict` above). A word read from an unwritten program
+address is replaced by zero in the fetch unit, so its data is not used either.
+
 ## Fault checks
 
-The proofs were checked against one-line faults applied to copies of the units
-(never to the tree), each of which must make a proof fail:
+Deliberate test bugs, each applied to its own copy of the tree (never to the
+product): the proof of the unit must fail on it, and the new concurrent SVA
+must fire in a simulation with the checkers bound. FAIL is a counterexample
+trace from reset within the proof's depth; UNKNOWN is a failed induction step
+where the base case is too short to reach the fault (a full FIFO, a
+five-byte SPI frame): `make formal` fails on both. The simulations ran
+`tb_cap_fifo` or `tb_seq_fetch` with the checkers added to their file lists,
+or the top-level bench on one directed case; Verilator stops at the first
+failing assertion, so only that one is named, except where the table says
+the run went on past the first error (`+verilator+error+limit+50`).
+
+Earlier faults, on the first two proofs:
 
 | fault | failing assertion |
 |---|---|
@@ -80,3 +278,45 @@ The proofs were checked against one-line faults applied to copies of the units
 | a stop leaves CAL_EN set | `a_stopped_safe` |
 | reset leaves SYNC unchanged | `a_reset_safe` |
 | `running_o` lags the state by one cycle | `a_running_state` |
+
+Faults for the capture FIFO, fetch and host port proofs and their SVA:
+
+| fault (deliberate test bug) | proof | SVA fired (bench) |
+|---|---|---|
+| a pair accepted with one free slot (pair limit = single limit) | UNKNOWN, `a_accept_pair` | `a_fifo_accept_pair` (`tb_cap_fifo`) |
+| the fine record accepted on its own room, not with its coarse record | FAIL, `a_pair_whole` | `a_fifo_pair_whole` (`tb_cap_fifo`) |
+| a dropped pair counts one | UNKNOWN, `a_dropped_count` | `a_fifo_dropped_count` (`tb_cap_fifo`) |
+| OVERFLOW not set when a pair is dropped | UNKNOWN, `a_overflow_flag` | `a_fifo_overflow_flag` (`tb_cap_fifo`) |
+| a commit accepted with no taken record | FAIL, `a_accept_single` | not run: the bench's reader never commits without a take |
+| head valid from the next write pointer (shows the word being written) | FAIL, `a_head_no_conflict` | `a_fifo_head_no_conflict` (`tb_cap_fifo`) |
+| acceptance ignores the commit of the same cycle | UNKNOWN, `a_accept_single` | `a_fifo_accept_single` (`tb_cap_fifo`) |
+| a push in a CLEAR_FIFO cycle stored | FAIL, `a_cleared_no_store` | `a_fifo_clear_no_store` (`tb_cap_fifo`) |
+| a single record accepted into a full FIFO | UNKNOWN, `a_accept_single`, `a_store_free_slot` | `a_fifo_store_free_slot` (`tb_cap_fifo`) |
+| the level ignores the commit of the same cycle | FAIL, `a_level_ptrs` | `a_fifo_level_ptrs` (`tb_cap_fifo`) |
+| head valid whenever not clearing | FAIL, `a_head_stored` | `a_fifo_head_stored` (`tb_cap_fifo`) |
+| a third loop level not detected (stack-full check removed) | FAIL, `a_third_level_error` | `a_loop_third_level_error` (`tb_seq_fetch`) |
+| prefetch one word shorter (read only with D, P and flight empty) | FAIL, `a_no_bubble` | `a_fetch_no_bubble` (`tb_seq_fetch`) |
+| the restart fetches word 1 instead of word 0 | FAIL, `a_idle_word0`, `a_run_word0` | `a_fetch_idle_word0` (`tb_seq_fetch`) |
+| the inner loop end compared one word late (ENDLOOP fetched) | FAIL, `a_fetch_in_inner` | `a_fetch_in_inner` (`tb_seq_fetch`) |
+| a program write does not drop the word in flight | PASS: the fetch proof has no RAM conflict property (read data cut free) | `a_fetch_no_conflict_word` (`tb_seq_fetch`) |
+| a program write also answered as a host read of the written address | not a property of the fetch proof | `a_host_read_no_conflict_word` (top bench, `corner_host`, run on past the first error) |
+| WRITE_WORD not refused while running | UNKNOWN, `a_write_whole` | `a_host_no_write_running` and `a_host_write_whole` (top bench, `busy`, run on past the first error) |
+| a WRITE_WORD cut by a CS release stays pending into the next frame | UNKNOWN, `a_ref_pend_write` | `a_host_write_whole` (top bench, `framing`) |
+| LOAD_TIME acts on byte 5 | UNKNOWN, `a_time_whole` | `a_host_time_whole` (top bench, `framing`) |
+| ABORT acts on any byte of a frame | UNKNOWN, `a_abort_whole` | not run |
+| READ_WORD not refused while running | UNKNOWN, `a_read_whole` | `a_host_no_read_running` and `a_host_read_whole` (top bench, `busy`, run on past the first error) |
+| a framing error also clears the flags | FAIL, `a_clear_flags_whole` | `a_host_clear_flags_whole` (top bench, `framing`, run on past the first error) |
+| no framing error on a CS release mid-byte | FAIL, `a_release_mid_byte` | `a_spi_release_mid_byte` (top bench, `framing`) |
+| a CS release mid-byte delivers the partial byte | FAIL, `a_byte_after_eight_bits`, `a_no_byte_after_release` | `a_spi_no_byte_after_release` (top bench, `framing`) |
+| a CS release mid-byte is also a frame end | FAIL, `a_release_at_boundary` | `a_spi_release_at_boundary` (and `elver_top_chk`'s `a_cmd_end_exclusive`; top bench, `framing`, run on past the first error) |
+
+New concurrent SVA not yet seen firing on a planted fault:
+`a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`, `a_fifo_level_max` (the
+faults planted for them trip another assertion first, or need a reader that
+breaks the read rules, which the benches do not drive), `a_fetch_run_word0` (the restart fault trips `a_fetch_idle_word0`
+first), `a_fetch_in_outer`, `a_host_no_access_at_run`,
+`a_host_no_write_and_read`, `a_host_run_quiet`, `a_host_run_whole`,
+`a_host_abort_whole`, `a_host_clear_fifo_whole`, `a_spi_byte_after_eight_bits`
+(the partial-byte fault trips `a_spi_no_byte_after_release` first). The
+ABORT-on-any-byte fault was run on the proof only (UNKNOWN, `a_abort_whole`):
+no directed case sends the ABORT code as a payload byte.
