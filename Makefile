@@ -16,7 +16,7 @@ FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.
 FLOW_WORK ?= /tmp/elver_flow
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal synth pnr gls clean
 
 all: lint test elab
 
@@ -67,19 +67,70 @@ formal:
 
 # The stock flow writes into its working folder, so it runs on a copy of the
 # sources there; MAKEFLAGS of this make must not reach it.
+FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/elver/base
+FLOW_MAKE = cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk NUM_CORES=$(NUM_CORES)
+FLOW_COPY = mkdir -p $(FLOW_WORK) && rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results \
+  $(FLOW_WORK)/logs $(FLOW_WORK)/reports $(FLOW_WORK)/objects && cp -r rtl flow $(FLOW_WORK)/
+
+# Synthesis and floorplan, with a report of cells, area and worst paths.
 synth:
-	mkdir -p $(FLOW_WORK) $(BUILD)/synth
-	rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results $(FLOW_WORK)/logs \
-	  $(FLOW_WORK)/reports $(FLOW_WORK)/objects
-	cp -r rtl flow $(FLOW_WORK)/
-	cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
-	  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk NUM_CORES=$(NUM_CORES) floorplan \
-	  > $(CURDIR)/$(BUILD)/synth/flow.log 2>&1 || { tail -40 $(CURDIR)/$(BUILD)/synth/flow.log; exit 1; }
-	cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
-	  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
-	  > $(CURDIR)/$(BUILD)/synth/report.log 2>&1 || { tail -40 $(CURDIR)/$(BUILD)/synth/report.log; exit 1; }
+	mkdir -p $(BUILD)/synth
+	$(FLOW_COPY)
+	$(FLOW_MAKE) floorplan > $(CURDIR)/$(BUILD)/synth/flow.log 2>&1 \
+	  || { tail -40 $(BUILD)/synth/flow.log; exit 1; }
+	$(FLOW_MAKE) ELVER_REPORT_STAGE=floorplan RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
+	  > $(CURDIR)/$(BUILD)/synth/report.log 2>&1 || { tail -40 $(BUILD)/synth/report.log; exit 1; }
 	sed -n '/^=== elver report/,$$p' $(BUILD)/synth/report.log | tee $(BUILD)/synth/report.txt
 	grep -q '^=== elver report end' $(BUILD)/synth/report.txt
+
+# The whole flow through detailed routing and the final report; passes when
+# flow/report.tcl finds every net routed, no router DRC violation and no
+# negative setup or hold slack at either corner, then runs the gate-level
+# test on the routed netlist.
+pnr:
+	mkdir -p $(BUILD)/pnr
+	$(FLOW_COPY)
+	$(FLOW_MAKE) finish > $(CURDIR)/$(BUILD)/pnr/flow.log 2>&1 \
+	  || { tail -40 $(BUILD)/pnr/flow.log; exit 1; }
+	$(FLOW_MAKE) ELVER_REPORT_STAGE=final RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
+	  > $(CURDIR)/$(BUILD)/pnr/report.log 2>&1 || { tail -40 $(BUILD)/pnr/report.log; exit 1; }
+	sed -n '/^=== elver report/,$$p' $(BUILD)/pnr/report.log | tee $(BUILD)/pnr/report.txt
+	grep -q '^=== elver report end: PASS' $(BUILD)/pnr/report.txt
+	$(MAKE) gls GLS_NETLIST=6_final.v
+
+# Gate-level test from X: the C model writes the per-cycle stimulus and the
+# pins it expects (tests/gls/gls_trace.c); tests/gls/tb_gls.sv applies and
+# compares them, first on the RTL (Verilator, random initial state) so that a
+# bench fault is not taken for a netlist fault, then on the flow's netlist in
+# Icarus with the PDK's cell and SRAM models. GLS_NETLIST is 1_2_yosys.v
+# (synthesized, left by make synth) or 6_final.v (routed, left by make pnr).
+GLS_NETLIST ?= 1_2_yosys.v
+GLS_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GLS_MODELS = $(GLS_STDCELL)/sg13g2_udp.v $(GLS_STDCELL)/sg13g2_stdcell.v \
+  $(GLS_SRAM)/RM_IHPSG13_2P_64x32_c2.v $(GLS_SRAM)/RM_IHPSG13_2P_64x22_c2.v \
+  $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v
+
+gls:
+	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
+	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth or make pnr first" >&2; exit 1; }
+	mkdir -p $(BUILD)/gls
+	gcc -O2 -std=c11 -Wall -Itests/model tests/gls/gls_trace.c tests/model/elver_model.c \
+	  -o $(BUILD)/gls/gls_trace
+	$(BUILD)/gls/gls_trace $(BUILD)/gls/trace.txt | tee $(BUILD)/gls/trace.log
+	verilator --binary --timing -j 2 --top-module tb_gls --timescale 1ns/1ps --x-initial unique \
+	  --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Mdir $(BUILD)/gls/rtl -o tb_gls \
+	  $$(cat $(RTL_F)) tests/gls/tb_gls.sv > $(BUILD)/gls/rtl_build.log 2>&1 \
+	  || { tail -20 $(BUILD)/gls/rtl_build.log; exit 1; }
+	$(BUILD)/gls/rtl/tb_gls +trace=$(BUILD)/gls/trace.txt +verilator+rand+reset+2 +verilator+seed+1 \
+	  | tee $(BUILD)/gls/rtl.log
+	grep -q '^PASS tb_gls' $(BUILD)/gls/rtl.log
+	iverilog -g2012 -gno-specify -s tb_gls -o $(BUILD)/gls/tb_gls.vvp $(GLS_MODELS) \
+	  $(FLOW_RESULTS)/$(GLS_NETLIST) tests/gls/tb_gls.sv > $(BUILD)/gls/netlist_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(BUILD)/gls/netlist_build.log | tail -20; exit 1; }
+	vvp -n $(BUILD)/gls/tb_gls.vvp +trace=$(BUILD)/gls/trace.txt | tee $(BUILD)/gls/netlist.log
+	grep -q '^PASS tb_gls' $(BUILD)/gls/netlist.log
 
 # Drain engine throughput (drain engine specification, section 9): sustained
 # records per second with back-to-back SAMPLE records at 0 and 4 wait states,
@@ -99,6 +150,7 @@ drain-rate:
 
 # Only the folders these targets write: build/ also holds other work.
 clean:
-	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test
+	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test $(BUILD)/pnr $(BUILD)/gls \
+	  $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/drain_ver
 	rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results $(FLOW_WORK)/logs \
 	  $(FLOW_WORK)/reports $(FLOW_WORK)/objects

@@ -873,5 +873,107 @@ edge are combinational by design and are timed by the flow.
   them. ``trig_i`` pulses must be high and low for at least 2 cycles each.
 * ``adc_data_i`` is not synchronized (section 9).
 * All outputs are flop outputs; output delays are those of the flop and pad.
-* Memories: both are flop arrays behind ``elver_ram_1r1w`` at the default
-  parameters (1,536 and 2,560 bits).
+* Memories: both sit behind ``elver_ram_1r1w`` (1,536 and 2,560 bits at the
+  default parameters): a behavioral array in simulation, the PDK's two-port
+  SRAM macros in the IHP SG13G2 implementation (section 15). Their contents
+  are not reset, and a read of the address written on the same edge is
+  undefined.
+
+15. Implementation
+==================
+
+IHP SG13G2 through the stock OpenROAD flow (``make pnr``, settings in
+``flow/``): one 20.345 ns clock, 20% of the period as input and output delay
+on every port, slow (1.08 V, 125 C) and fast (1.32 V; -40 C cells, -55 C
+macros) corners.
+
+Memories
+--------
+
+The flow defines ``ELVER_SRAM_MACROS`` (``VERILOG_DEFINES``) and
+``elver_ram_1r1w`` then instantiates the PDK's two-port SRAM macros, port A
+writing and port B reading, for every 64-word instance; a smaller one (the
+drain engine's eight-record burst buffer) stays a flop array. Without it (simulation, lint, ``make elab``) the
+wrapper is a behavioral array with the same ports and the same one-cycle
+read.
+
+======== ======= ============================ =============== ============
+memory   words   macros                       size (LEF, um)  area (total)
+======== ======= ============================ =============== ============
+program  64 x 24 one RM_IHPSG13_2P_64x32_c2   702.83 x 74.87  52,621 um2
+capture  64 x 40 two RM_IHPSG13_2P_64x22_c2   526.03 x 74.87  78,768 um2
+                                              each
+======== ======= ============================ =============== ============
+
+Two 64x22 (44 bits) take less area than a 64x32 beside a 64x22
+(92,004 um2). The padding bits (8 of the program memory, 4 of the capture
+memory) are written as 0 and never read.
+
+========= ========================= ==========================================
+pin       port A (write)            port B (read)
+========= ========================= ==========================================
+CLK       ``clk_i``                 ``clk_i``
+MEN       ``we_i``                  1: reads every cycle, as the array does
+WEN       ``we_i``                  0
+REN       0                         1
+ADDR      ``waddr_i``               ``raddr_i``
+DIN       ``wdata_i``, padding 0    0
+DLY       1 (datasheet: tie high)   1
+DOUT      unread (REN low)          ``rdata_o``
+========= ========================= ==========================================
+
+A port with MEN low does nothing, so the write port is idle but on a write.
+The macros have no conflict handling: a read of the address written on the
+same edge returns an undefined word. The behavioral array returns an unknown
+word there (X; a random value under Verilator's ``--x-assign unique``), so a
+user relying on it fails its tests.
+
+Timing arcs of the macros at the slow corner (``.lib``), as ranges over the
+tables' input and clock slews (8 to 595 ps) and loads:
+
+=============================== ================= =================
+arc                             64x32             64x22
+=============================== ================= =================
+clock to B_DOUT                 5.10 .. 5.52 ns   4.98 .. 5.40 ns
+A_ADDR, B_ADDR setup            -1.27 .. -0.07 ns -1.27 .. -0.07 ns
+A_ADDR, B_ADDR hold             0.17 .. 1.38 ns   0.17 .. 1.38 ns
+A_DIN setup                     -1.05 .. -0.29 ns -0.89 .. -0.14 ns
+A_DIN hold                      0.40 .. 1.16 ns   0.24 .. 1.01 ns
+A_MEN, A_WEN setup              -0.22 .. 0.97 ns  -0.22 .. 0.97 ns
+A_MEN, A_WEN hold               -0.17 .. 0.91 ns  -0.17 .. 0.91 ns
+=============================== ================= =================
+
+The no-bubble fetch (section 6) keeps its path in one cycle: program RAM
+read data (B_DOUT), predecode and loop compare, next read address (B_ADDR).
+``make pnr`` times it at the slow corner with the extracted parasitics and
+the propagated clock:
+
+=============================================== ==========
+figure (slow corner)                            ``make pnr``
+=============================================== ==========
+B_ADDR data arrival: clock tree, clock to       12.620 ns
+B_DOUT, predecode, next address
+B_ADDR required: period and clock latency less  21.477 ns
+address setup
+slack                                           +8.857 ns
+=============================================== ==========
+
+Layout
+------
+
+==================== ========================================================
+item                 value
+==================== ========================================================
+die, core            1160 x 400 um, core 20 um inside
+macros               capture macros side by side along the top edge of the
+                     core, pins down; program macro centred at the bottom,
+                     mirrored, pins up; the logic between them
+halo                 10 um (no rows, no cells)
+power                platform grid (TopMetal1/TopMetal2 ring and stripes,
+                     Metal1 rails) plus Metal5 stripes over each macro that
+                     join its VDD!, VDDARRAY! (both to VDD) and VSS! rails on
+                     Metal4 to the TopMetal1 stripes
+hold repair          to 0.3 ns above zero before detailed routing: the
+                     extracted parasitics of the routed design cost up to
+                     0.15 ns at the macro pins
+==================== ========================================================

@@ -16,3 +16,9 @@ lint_off -rule SYMRSVDWORD -file "*/elver_ctrl_if.sv" -match "*'abort'*"
 // elver_top has no drain engine: the owner output of the capture read switch
 // is left unread there (the system top reads it).
 lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'drain_owner'*"
+
+// SRAM macro build (ELVER_SRAM_MACROS) of the RAM wrapper: the macros' port
+// A only writes, so its data output never changes, and the read data of the
+// padding bits above WIDTH holds nothing; both are left unread on purpose.
+lint_off -rule UNUSEDSIGNAL -file "*/elver_ram_1r1w.sv" -match "*'write_port_dout'*"
+lint_off -rule UNUSEDSIGNAL -file "*/elver_ram_1r1w.sv" -match "*'rdata_padded'*"
