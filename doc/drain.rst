@@ -170,8 +170,8 @@ Unlisted bits read 0 and are ignored on write. Details:
   Clearing it has the same effect on collection as clearing EN; the owner
   switch moves when no record is taken and uncommitted.
 * CTRL.FLUSH (accepted only when EN is 1 after the write) requests a drain
-  flush (section 6). CTRL.ERR_CLR clears STATUS.ERROR; ERR_ADDR keeps its
-  value.
+  flush (section 6). CTRL.ERR_CLR clears STATUS.ERROR, unless an ERROR ends
+  in the same cycle (the event wins); ERR_ADDR keeps its value.
 * STATUS.BUSY: a transaction is in progress, or the buffer holds records, or
   a take, commit or rewind is outstanding. STATUS.FULL: the ring has no free
   record (also when RING_SIZE is 0). STATUS.ERROR: sticky, set by an ERROR
@@ -329,7 +329,8 @@ Flush. A drain flush is requested by CTRL.FLUSH or by a fall of
 either only while EN = 1. While pending, collection goes on as usual (full
 bursts at 8), and the remainder is written as soon as untaken is 0. The
 flush is done in a cycle in which it is pending, fill = 0, no take, commit,
-rewind or transaction is outstanding, untaken = 0 and ``drain_owner_i`` = 1:
+rewind or transaction is outstanding, untaken = 0, EN = 1 and
+``drain_owner_i`` = 1:
 FLUSH_PEND clears and IRQ_STATUS.FLUSH_DONE is set on the next edge. EN = 0
 and ERROR cancel a pending flush without FLUSH_DONE. A flush completes only
 while the engine owns the FIFO and the ring has room for what is there.
@@ -484,8 +485,9 @@ FLUSH_DONE a drain flush completes (section 6)
 9. Throughput
 =============
 
-The figures below are computed from the rules of sections 6 and 7; no
-project test measures them yet.
+The figures below are computed from the rules of sections 6 and 7;
+``make drain-rate`` measures the sustained rate, the burst latency and the
+peak FIFO level of this case at 0 and 4 wait states.
 
 Case: back-to-back SAMPLE, one record every P = 17 cycles; a slave with up
 to W = 4 wait states per beat; HGRANT within G = 4 cycles of HBUSREQ;

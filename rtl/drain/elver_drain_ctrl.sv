@@ -26,6 +26,8 @@ module elver_drain_ctrl
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(BUF_RECORDS);
   localparam logic [IDLE_W-1:0] IDLE_MAX = '1;
   localparam int unsigned HELD_W = FILL_W + 1;
+  // A record is two 32-bit words: 8 bytes.
+  localparam int unsigned RECORD_BYTE_SHIFT = 3;
 
   typedef enum logic {
     C_COLLECT,
@@ -75,7 +77,7 @@ module elver_drain_ctrl
 
   // Ring arithmetic: capacity 8N records, level, free records, and the
   // records left to the next 64-byte boundary.
-  assign ring_cap = IDX_W'({cfg.ring_size, 3'b000});
+  assign ring_cap = IDX_W'({cfg.ring_size, BUF_AW'(0)});
   assign ring_used = ring_level(wr_wrap_q, wr_idx_q, cfg.rd_wrap, cfg.rd_idx, ring_cap);
   assign ring_free = {1'b0, ring_cap} - ring_used;
   assign room = FULL_FILL - FILL_W'(wr_idx_q[BUF_AW-1:0]);
@@ -101,7 +103,9 @@ module elver_drain_ctrl
   assign seq_stop = running_q && !seq_running_i;
   assign tx_void = void_q || cap_flush_i;
   assign tx_commit = xfer.done && !tx_void;
-  assign flush_done = flush_pend_q && (state_q == C_COLLECT) && (fill_q == '0) && !take_q &&
+  // EN = 0 cancels a pending flush without FLUSH_DONE, even in the cycle
+  // that would complete it.
+  assign flush_done = flush_pend_q && cfg.en && (state_q == C_COLLECT) && (fill_q == '0) && !take_q &&
                       !commit_q && !rewind_q && untaken_zero && drain_owner_i;
   // A transaction never passes the end of the ring, so the sum fits.
   assign wr_sum = wr_idx_q + IDX_W'(fill_q);
@@ -206,7 +210,9 @@ module elver_drain_ctrl
         held_q <= held_q + HELD_W'(accepted) - HELD_W'(commit_q);
       end
 
-      if (cfg.err_clr) begin
+      // An ERROR ending in the cycle of an ERR_CLR write leaves the flag set:
+      // the event wins over the clear, as for every sticky flag.
+      if (cfg.err_clr && !xfer.fail) begin
         error_q <= 1'b0;
       end
 
@@ -254,7 +260,9 @@ module elver_drain_ctrl
   );
 
   assign xfer.start = start;
-  assign xfer.start_addr = {cfg.ring_base, {SLOT_SHIFT{1'b0}}} + {13'b0, wr_idx_q, 3'b000};
+  // Byte address of record wr_idx of the ring.
+  assign xfer.start_addr = {cfg.ring_base, {SLOT_SHIFT{1'b0}}} +
+                           WORD_W'({wr_idx_q, RECORD_BYTE_SHIFT'(0)});
   assign xfer.beats = {fill_q, 1'b0};
   assign xfer.singles = fill_q != FULL_FILL;
   assign xfer.beat_data = beat_word_q ? buf_rdata[WORD_W-1:0] : buf_rdata[ENTRY_W-1:WORD_W];

@@ -44,6 +44,15 @@ package elver_drain_pkg;
   localparam int unsigned CTRL_FLUSH = 2;
   localparam int unsigned CTRL_ERR_CLR = 3;
 
+  // STATUS and FIFO_STAT fields.
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_FULL = 1;
+  localparam int unsigned STATUS_ERROR = 2;
+  localparam int unsigned STATUS_OWNER = 3;
+  localparam int unsigned STATUS_FLUSH_PEND = 4;
+  localparam int unsigned FSTAT_LEVEL_LSB = 16;
+  localparam int unsigned FSTAT_OVERFLOW = 24;
+
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned IRQ_LEVEL = 0;
   localparam int unsigned IRQ_ERROR = 1;

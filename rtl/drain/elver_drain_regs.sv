@@ -82,7 +82,7 @@ module elver_drain_regs
 
   // RING_RD may only move forward: a valid position in the ring, not past
   // the write index, and a level no larger than the current one.
-  assign ring_cap = IDX_W'({ring_size_q, 3'b000});
+  assign ring_cap = IDX_W'({ring_size_q, BUF_AW'(0)});
   assign new_rd_wrap = apb_pwdata_i[RD_WRAP_BIT];
   assign new_rd_idx = apb_pwdata_i[IDX_W-1:0];
   assign new_level = ring_level(cfg.wr_wrap, cfg.wr_idx, new_rd_wrap, new_rd_idx, ring_cap);
@@ -102,11 +102,11 @@ module elver_drain_regs
         read_value[CTRL_OWNER] = owner_q;
       end
       REG_STATUS: begin
-        read_value[0] = cfg.busy;
-        read_value[1] = cfg.full;
-        read_value[2] = cfg.error;
-        read_value[3] = drain_owner_i;
-        read_value[4] = cfg.flush_pend;
+        read_value[STATUS_BUSY]       = cfg.busy;
+        read_value[STATUS_FULL]       = cfg.full;
+        read_value[STATUS_ERROR]      = cfg.error;
+        read_value[STATUS_OWNER]      = drain_owner_i;
+        read_value[STATUS_FLUSH_PEND] = cfg.flush_pend;
       end
       REG_IDLE_TIME:  read_value[IDLE_W-1:0] = idle_time_q;
       REG_IRQ_EN:     read_value[IRQ_W-1:0] = irq_en_q;
@@ -127,9 +127,9 @@ module elver_drain_regs
       REG_WRITTEN:    read_value = cfg.written;
       REG_ERR_ADDR:   read_value = cfg.err_addr;
       REG_FIFO_STAT: begin
-        read_value[COUNT_W-1:0]     = cap_dropped_count_i;
-        read_value[16+:CAP_LEVEL_W] = cap_level_i;
-        read_value[24]              = cap_overflow_i;
+        read_value[COUNT_W-1:0]                  = cap_dropped_count_i;
+        read_value[FSTAT_LEVEL_LSB+:CAP_LEVEL_W] = cap_level_i;
+        read_value[FSTAT_OVERFLOW]               = cap_overflow_i;
       end
       default:        read_value = '0;
     endcase

@@ -161,6 +161,16 @@ module tb_drain;
   bit cfg_host_reader = 1'b0;
   bit req_clear = 1'b0;  // one-cycle FIFO clear, taken by the environment
   bit clear_on_start = 1'b0;  // one clear in the next transaction's start cycle
+  // One CTRL write (EN, OWNER, ERR_CLR) whose setup phase is the first cycle
+  // of the next two-cycle ERROR response, so that its access phase is the
+  // second one.
+  bit err_clr_on_error = 1'b0;
+  // One CTRL write (OWNER, EN 0) whose setup phase is the cycle before the
+  // last commit of a transaction ending while a flush is pending, so that EN
+  // is 0 in the first cycle in which the flush could complete.
+  bit en_off_on_flush_done = 1'b0;
+  longint unsigned hook_cycle = 0;
+  int unsigned hook_apb_id = 0;
   // One directed response: the inject_after-th next data phase gets it.
   int inject_after = -1;
   logic [1:0] inject_resp = RESP_OKAY;
@@ -600,6 +610,11 @@ module tb_drain;
         || (r_flush_pend && untaken == 0) || !r_en || !r_owner || !p_drain_owner);
     done = r_flush_pend && r_en && r_fill == 0 && !p_take && r_commits_left == 0 && !r_rewind_now
         && !in_prog && untaken == 0 && p_drain_owner;
+    // Every flush-done condition but EN = 1: the flush is cancelled, no
+    // FLUSH_DONE (section 6, Flush).
+    if (r_flush_pend && !r_en && r_fill == 0 && !p_take && r_commits_left == 0 && !r_rewind_now
+        && !in_prog && untaken == 0 && p_drain_owner)
+      saw("flush_done_en_off");
     level_irq = ring_level() > r_irq_thresh;
     seq_fall = r_seq_running_q && !p_seq_running;
 
@@ -804,6 +819,7 @@ module tb_drain;
           r_owner = apb_apply_data[1];
           if (apb_apply_data[2] && apb_apply_data[0]) r_flush_pend = 1'b1;
           if (apb_apply_data[3] && !ev_error) r_error = 1'b0;
+          if (apb_apply_data[3] && ev_error) saw("err_clr_at_error");
         end
         REG_IDLE_TIME: r_idle_time = apb_apply_data[15:0];
         REG_IRQ_EN: r_irq_en = apb_apply_data[2:0];
@@ -1091,6 +1107,24 @@ module tb_drain;
       saw("clear_in_start_cycle");
     end
     cap_flush = req_clear && !cfg_rst;
+    // The APB hooks start a setup phase in this cycle: the driver must be
+    // free (not in a setup phase, nothing queued).
+    if (err_clr_on_error && slave_dp && slave_dp_resp == RESP_ERROR && !slave_dp_break
+        && slave_dp_cycles == slave_dp_wait && apb_phase != 1 && apb_q.size() == 0) begin
+      hook_apb_id = apb_issued++;
+      apb_q.push_back('{1'b1, REG_CTRL, CTRL_EN | CTRL_OWNER | CTRL_ERR_CLR});
+      err_clr_on_error = 1'b0;
+      hook_cycle = cycle;
+      saw("hook_err_clr_on_error");
+    end
+    if (en_off_on_flush_done && r_flush_pend && r_en && r_commits_left == 2 && b_state == BUS_IDLE
+        && apb_phase != 1 && apb_q.size() == 0) begin
+      hook_apb_id = apb_issued++;
+      apb_q.push_back('{1'b1, REG_CTRL, CTRL_OWNER});
+      en_off_on_flush_done = 1'b0;
+      hook_cycle = cycle;
+      saw("hook_en_off_on_flush_done");
+    end
     req_clear = 1'b0;
     cap_head_valid = owner_q && fifo_raw_head_valid();
     cap_head_record = cap_head_valid ? fifo_q[fifo_taken].rec : '0;
@@ -1502,6 +1536,116 @@ module tb_drain;
     drain_all("clear in a start cycle");
   endtask
 
+  // The result of an APB transfer started by a hook, once it has ended.
+  task automatic hook_apb_wait();
+    while (apb_completed <= hook_apb_id) wait_cycles(1);
+    apb_res_data.delete(hook_apb_id);
+    apb_res_err.delete(hook_apb_id);
+  endtask
+
+  function automatic int unsigned seen_count(string what);
+    return seen.exists(what) ? seen[what] : 0;
+  endfunction
+
+  // A reset and empty counters, so that a directed corner starts from a known
+  // state whatever the tests before it left.
+  task automatic fresh_start();
+    reset_dut();
+    accepted_pushes = 0;
+    drain_commits = 0;
+    host_commits = 0;
+    flushed_records = 0;
+  endtask
+
+  // CTRL.ERR_CLR written with its access phase in the second cycle of an
+  // ERROR response: the event wins, STATUS.ERROR stays set and the engine
+  // stays stopped until the next ERR_CLR (section 3, CTRL.ERR_CLR; section
+  // 6, Rewind).
+  task automatic test_err_clr_at_error();
+    logic [31:0] value;
+    int unsigned seen_before;
+    fresh_start();
+    quiet_bus();
+    cfg_ws_fixed = 1;
+    ring_setup(32'h0006_0000, 4, 1'b1);
+    apb_write(REG_IRQ_EN, {29'b0, IRQ_ERROR});
+    seen_before = seen_count("err_clr_at_error");
+    inject_after = 5;
+    inject_resp = RESP_ERROR;
+    err_clr_on_error = 1'b1;
+    push_records(8, 2);
+    wait_cycles(80);
+    if (err_clr_on_error) begin
+      err_clr_on_error = 1'b0;
+      mismatch("corner", "ERR_CLR in an ERROR end cycle: no ERROR response to aim at");
+    end else begin
+      hook_apb_wait();
+    end
+    if (seen_count("err_clr_at_error") == seen_before)
+      mismatch("corner", "ERR_CLR in an ERROR end cycle: never reached");
+    else $display("corner err_clr_at_error reached (ERR_CLR setup phase in cycle %0d)", hook_cycle);
+    // HBUSREQ falls on the ERROR's end edge and must not rise again.
+    wait_cycles(60);
+    if (last_rise > hook_cycle)
+      mismatch(
+          "err_clr_at_error", $sformatf(
+          "a transaction started in cycle %0d, after an ERR_CLR that lost to an ERROR", last_rise));
+    apb_read(REG_STATUS, value);
+    if (!value[2])
+      mismatch("err_clr_at_error", "STATUS.ERROR clear, the ERROR of the same cycle lost");
+    apb_read(REG_IRQ_STATUS, value);
+    if (!value[1]) mismatch("err_clr_at_error", "IRQ_STATUS.ERROR not set");
+    apb_read(REG_ERR_ADDR, value);
+    // The clear afterwards resumes: the rewound records go out again.
+    apb_write(REG_IRQ_STATUS, {29'b0, IRQ_ERROR});
+    apb_write(REG_CTRL, CTRL_EN | CTRL_OWNER | CTRL_ERR_CLR);
+    wait_cycles(80);
+    apb_read(REG_STATUS, value);
+    if (value[2]) mismatch("err_clr_at_error", "STATUS.ERROR still set after a later ERR_CLR");
+    sw_consume(100);
+    drain_all("ERR_CLR in an ERROR end cycle");
+  endtask
+
+  // EN written 0 so that EN is 0 in the cycle in which a pending flush would
+  // complete (the cycle after the remainder's last commit): the flush is
+  // cancelled without FLUSH_DONE (section 6, Flush).
+  task automatic test_en_off_at_flush_done();
+    logic [31:0] value;
+    int unsigned seen_before;
+    fresh_start();
+    quiet_bus();
+    ring_setup(32'h0007_0000, 4, 1'b1);
+    apb_write(REG_IDLE_TIME, 32'd4000);
+    apb_write(REG_IRQ_STATUS, 32'h7);
+    apb_write(REG_IRQ_EN, {29'b0, IRQ_FLUSH_DONE});
+    seen_before = seen_count("flush_done_en_off");
+    push_records(3, 2);
+    wait_cycles(20);
+    en_off_on_flush_done = 1'b1;
+    apb_write(REG_CTRL, CTRL_EN | CTRL_OWNER | CTRL_FLUSH);
+    wait_cycles(80);
+    if (en_off_on_flush_done) begin
+      en_off_on_flush_done = 1'b0;
+      mismatch("corner", "EN 0 at flush completion: no flush remainder to aim at");
+    end else begin
+      hook_apb_wait();
+    end
+    if (seen_count("flush_done_en_off") == seen_before)
+      mismatch("corner", "EN 0 at flush completion: never reached");
+    else
+      $display("corner flush_done_en_off reached (CTRL EN 0 setup phase in cycle %0d)", hook_cycle);
+    apb_read(REG_IRQ_STATUS, value);
+    if (value[2]) mismatch("en_off_at_flush_done", "IRQ_STATUS.FLUSH_DONE set with EN 0");
+    apb_read(REG_STATUS, value);
+    if (value[4]) mismatch("en_off_at_flush_done", "STATUS.FLUSH_PEND still set with EN 0");
+    apb_read(REG_CTRL, value);
+    apb_write(REG_IDLE_TIME, IDLE_TIME_RESET);
+    apb_write(REG_IRQ_EN, 32'h0);
+    apb_write(REG_CTRL, CTRL_EN | CTRL_OWNER);
+    sw_consume(100);
+    drain_all("EN 0 at flush completion");
+  endtask
+
   // Random traffic with every bus event, flushes, stops, owner switches,
   // FIFO clears and a ring that fills.
   task automatic test_random(int unsigned segments, int unsigned slots);
@@ -1684,6 +1828,8 @@ module tb_drain;
       "flush_done",
       "stop_flush",
       "owner_switch",
+      "err_clr_at_error",
+      "flush_done_en_off",
       "break_overlap",
       "break_hwdata",
       "pslverr_r_03c",
@@ -1709,6 +1855,8 @@ module tb_drain;
       test_diagrams();
       test_ring_full();
       test_clear_in_start_cycle();
+      test_err_clr_at_error();
+      test_en_off_at_flush_done();
       test_random(40, 2);
       test_random(40, 1);
       test_random(30, 64);
