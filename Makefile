@@ -16,7 +16,7 @@ FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.
 FLOW_WORK ?= /tmp/elver_flow
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal synth pnr gls clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls clean
 
 all: lint test elab
 
@@ -52,6 +52,11 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab_drain.log -s rtl/lint/elab_drain.ys
 	yosys -q -l $(BUILD)/elab/elab_jtag.log -s rtl/lint/elab_jtag.ys
 	yosys -q -l $(BUILD)/elab/elab_sys.log -s rtl/lint/elab_sys.ys
+
+# Line, branch and test-plan coverage of the RTL over the directed cases, a
+# subset of the random programs and every unit bench; fails below 90%.
+coverage:
+	python3 tests/coverage/coverage.py --jobs $(NUM_CORES)
 
 formal:
 	@sbys=$$(ls formal/*.sby 2>/dev/null) || { echo "no formal/*.sby" >&2; exit 1; }; \

@@ -50,24 +50,25 @@ c+1.
    |  +-----------------------+<--- drain_owner_i, seq_running_i        |
    +--------------------------------------------------------------------+
 
-======================= =================================================
-unit / interface        function
-======================= =================================================
-``elver_drain_pkg``     widths, register offsets and fields, AHB codes,
-                        ring level function
-``elver_drain_cfg_if``  regs to ctrl: configuration, actions; ctrl to regs:
-                        status, counters, events
-``elver_drain_xfer_if`` ctrl to ahb: transaction start, address, beat count,
-                        mode, beat data; ahb to ctrl: done, error, address
-``elver_drain_regs``    APB slave, register file, interrupt status and pin
-``elver_drain_ctrl``    record collection, burst buffer (``elver_ram_1r1w``,
-                        8 x 64), sequence numbers, ring write index, commit,
-                        rewind, flush and idle-time rules
-``elver_drain_ahb``     AHB master: arbitration, address and data phases,
-                        two-cycle responses, re-issue after RETRY, SPLIT and
-                        grant loss
-``elver_drain_top``     the three units, flat ports, wiring only
-======================= =================================================
+========================== =================================================
+unit / interface           function
+========================== =================================================
+``elver_drain_pkg``        widths, register offsets and fields, AHB codes
+``elver_drain_ring_level`` ring level from the write and read indices (section
+                           5); one in the registers, one in the control unit
+``elver_drain_cfg_if``     regs to ctrl: configuration, actions; ctrl to regs:
+                           status, counters, events
+``elver_drain_xfer_if``    ctrl to ahb: transaction start, address, beat count,
+                           mode, beat data; ahb to ctrl: done, error, address
+``elver_drain_regs``       APB slave, register file, interrupt status and pin
+``elver_drain_ctrl``       record collection, burst buffer (``elver_ram_1r1w``,
+                           8 x 64), sequence numbers, ring write index, commit,
+                           rewind, flush and idle-time rules
+``elver_drain_ahb``        AHB master: arbitration, address and data phases,
+                           two-cycle responses, re-issue after RETRY, SPLIT and
+                           grant loss
+``elver_drain_top``        the three units, flat ports, wiring only
+========================== =================================================
 
 2. Pins of ``elver_drain_top``
 ==============================

@@ -977,3 +977,91 @@ hold repair          to 0.3 ns above zero before detailed routing: the
                      extracted parasitics of the routed design cost up to
                      0.15 ns at the macro pins
 ==================== ========================================================
+
+16. Test plan
+=============
+
+``make coverage`` builds the top-level bench and every unit bench
+(``tests/unit/*.f``) with Verilator line and user coverage of the RTL and
+its bound checkers (the benches are not instrumented) and runs every
+directed case, the first 100 random programs of each named seed and every
+unit bench, with random initial state and the bound checkers on. It merges
+the data files with ``verilator_coverage`` and prints, for every file of
+every file list under ``rtl/`` (checkers excluded), the lines and the
+branches reached: every if and else arm, every case item and both arms of
+every ternary operator. It fails when
+
+* fewer than 90% of the lines or 90% of the branches of the RTL as a whole
+  are reached;
+* a file with logic has no coverage point: no bench reaches it, or its
+  logic lies in package functions, where Verilator places none;
+* a cover point of the table below is never hit;
+* a directed case or a unit bench fails, or fewer than 98% of the random
+  programs match the model;
+* an exclusion matches no coverage point.
+
+Exclusions live in ``tests/coverage/exclusions.txt``, one a line with its
+reason; only unreachable defensive code is excluded.
+
+The cover points are ``cover property`` statements of the bound checker
+``elver_cover_chk``, counted from the merged coverage data. The test named is
+a directed case (``tests/cases/``) that reaches the point; many points are
+reached by other cases and by random programs too.
+
+==================================== ============================================ ===========================
+cover point                          reached when                                 test
+==================================== ============================================ ===========================
+``cov_loop_count_0``                 LOOP with count 0 issues (body skipped)      ``loop_zero``
+``cov_loop_count_1``                 LOOP with count 1 issues                     ``corner_loop_cmpw``
+``cov_loop_count_max``               LOOP with count 0xFFFF issues                ``corner_loop_cmpw``
+``cov_endloop_pair_outer_again``     two ENDLOOPs in a row: the inner loop is     ``loop_nested``
+                                     done, the outer one runs again
+``cov_endloop_pair_both_end``        two ENDLOOPs in a row: both loops are done   ``loop_nested``
+``cov_loop_skip_onto_end``           a LOOP-0 skip lands on an active loop end    ``loop_zero``
+``cov_wait_time_on_time_at_issue``   WAIT_TIME with fine(E) = f                   ``cov_wait_time_edges``
+``cov_wait_time_on_time_after_wait`` WAIT_TIME ends as fine takes f               ``cov_wait_time_edges``
+``cov_wait_time_one_tick_late``      WAIT_TIME with fine(E) = f + 1 (LATE)        ``cov_wait_time_edges``
+``cov_wait_time_across_wrap``        WAIT_TIME reaches f after the fine wrap      ``cov_wait_time_edges``
+``cov_wait_trig_last_cycle``         trigger detected in the last timeout cycle   ``corner_wait_trig``
+``cov_wait_trig_timeout``            WAIT_TRIG times out                          ``wait_trig``
+``cov_fifo_full_commit_push``        FIFO full, a commit and a push in one cycle: ``corner_fifo_full_commit``
+                                     the push is accepted
+``cov_fifo_full_drop``               FIFO full, a record is dropped               ``overflow_drain``
+``cov_tstamp_pair_dropped``          a TSTAMP pair is dropped whole               ``corner_fifo_pair``
+``cov_abort_<kind>``                 ABORT decided while X holds WAIT, WAIT_TRIG, ``cov_abort_kinds``
+                                     WAIT_TIME, SEL, SAMPLE, DACW, CMPW, CMPW_HI,
+                                     TSTAMP (coarse and fine cycle), CAL off, CAL
+                                     on or LOOP (13 points)
+``cov_abort_on_halt``                ABORT in the stop cycle of a HALT (ABORT     ``cov_abort_kinds``
+                                     wins)
+``cov_abort_on_fault``               ABORT in the stop cycle of a faulty word     ``cov_abort_kinds``
+                                     (ABORT wins)
+``cov_err_illegal``                  error halt with ILLEGAL                      ``illegal``
+``cov_err_loop_depth``               error halt with LOOP_DEPTH                   ``loop_depth``
+``cov_err_struct``                   error halt with STRUCT                       ``loop_struct``
+``cov_err_unwritten``                error halt with UNWRITTEN                    ``unwritten``
+``cov_err_pc_overflow``              error halt with PC_OVERFLOW                  ``pc_overflow``
+``cov_err_no_source``                error halt with NO_SOURCE                    ``no_source``
+``cov_busy_run_running``             RUN refused with BUSY while RUNNING          ``busy``
+``cov_busy_run_after_stop``          RUN refused with BUSY in the cycle after a   ``corner_run_after_stop``
+                                     stop edge
+``cov_busy_write_word``              WRITE_WORD refused with BUSY while RUNNING   ``busy``
+``cov_busy_read_word``               READ_WORD refused with BUSY while RUNNING    ``busy``
+``cov_release_cmd_byte``             CS_n released mid-byte in byte 0             ``cov_cs_release``
+``cov_release_<command>_<k>``        CS_n released mid-byte in byte k of READ_ID  ``cov_cs_release``
+                                     (k = 1..5), WRITE_WORD (1..4), READ_WORD
+                                     (1..5), READ_STATUS (1..11), READ_TIME
+                                     (1..7), LOAD_TIME (1..6): 38 points
+``cov_release_stream_byte_1``        CS_n released mid-byte in STREAM byte 1      ``cov_cs_release``
+``cov_release_stream_record_<p>``    CS_n released mid-byte in STREAM record byte ``cov_cs_release``
+                                     p = 0..4 (5 points)
+``cov_rewind_mid_byte_<p>``          a taken record rewinds, the frame ending     ``cov_stream_rewind``
+                                     mid-byte in record byte p = 0..4 (5 points)
+``cov_rewind_boundary_<p>``          a taken record rewinds, the frame ending at  ``cov_stream_rewind``
+                                     the boundary before record byte p = 0..4 (5
+                                     points)
+==================================== ============================================ ===========================
+
+NOP, RUN, ABORT, CLEAR_FLAGS, CLEAR_FIFO and unknown codes are one byte long,
+so byte 0 is their only byte. RUN, WRITE_WORD and READ_WORD are the commands
+that can be refused with BUSY. ENDLOOP never enters X.

@@ -4,4 +4,5 @@ rtl/checkers/elver_ram_1r1w_chk.sv
 rtl/checkers/elver_cap_fifo_chk.sv
 rtl/checkers/elver_host_chk.sv
 rtl/checkers/elver_spi_slave_chk.sv
+rtl/checkers/elver_cover_chk.sv
 rtl/checkers/elver_binds.sv

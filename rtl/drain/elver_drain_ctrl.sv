@@ -78,7 +78,16 @@ module elver_drain_ctrl
   // Ring arithmetic: capacity 8N records, level, free records, and the
   // records left to the next 64-byte boundary.
   assign ring_cap = IDX_W'({cfg.ring_size, BUF_AW'(0)});
-  assign ring_used = ring_level(wr_wrap_q, wr_idx_q, cfg.rd_wrap, cfg.rd_idx, ring_cap);
+
+  elver_drain_ring_level u_ring_used (
+      .wr_wrap_i(wr_wrap_q),
+      .wr_idx_i (wr_idx_q),
+      .rd_wrap_i(cfg.rd_wrap),
+      .rd_idx_i (cfg.rd_idx),
+      .cap_i    (ring_cap),
+      .level_o  (ring_used)
+  );
+
   assign ring_free = {1'b0, ring_cap} - ring_used;
   assign room = FULL_FILL - FILL_W'(wr_idx_q[BUF_AW-1:0]);
   assign limit = (ring_free < LVL_W'(room)) ? FILL_W'(ring_free) : room;

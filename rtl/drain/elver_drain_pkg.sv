@@ -75,16 +75,4 @@ package elver_drain_pkg;
   // Data access, privileged, not bufferable, not cacheable.
   localparam logic [3:0] HPROT_DATA_PRIV = 4'b0011;
 
-  // Records in the ring between a read and a write position; both positions
-  // are valid (index below the capacity), so the result lies in 0 .. cap
-  // whenever the read position is not ahead of the write position.
-  function automatic logic [LVL_W-1:0] ring_level(
-      input logic wr_wrap, input logic [IDX_W-1:0] wr_idx, input logic rd_wrap,
-      input logic [IDX_W-1:0] rd_idx, input logic [IDX_W-1:0] cap);
-    if (wr_wrap == rd_wrap) begin
-      ring_level = {1'b0, wr_idx} - {1'b0, rd_idx};
-    end else begin
-      ring_level = {1'b0, wr_idx} + {1'b0, cap} - {1'b0, rd_idx};
-    end
-  endfunction
 endpackage

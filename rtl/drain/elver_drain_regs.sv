@@ -85,7 +85,16 @@ module elver_drain_regs
   assign ring_cap = IDX_W'({ring_size_q, BUF_AW'(0)});
   assign new_rd_wrap = apb_pwdata_i[RD_WRAP_BIT];
   assign new_rd_idx = apb_pwdata_i[IDX_W-1:0];
-  assign new_level = ring_level(cfg.wr_wrap, cfg.wr_idx, new_rd_wrap, new_rd_idx, ring_cap);
+
+  elver_drain_ring_level u_new_level (
+      .wr_wrap_i(cfg.wr_wrap),
+      .wr_idx_i (cfg.wr_idx),
+      .rd_wrap_i(new_rd_wrap),
+      .rd_idx_i (new_rd_idx),
+      .cap_i    (ring_cap),
+      .level_o  (new_level)
+  );
+
   assign rd_ok = (new_rd_idx < ring_cap) &&
                  (((new_rd_wrap == cfg.wr_wrap) && (new_rd_idx <= cfg.wr_idx)) ||
                   ((new_rd_wrap != cfg.wr_wrap) && (new_rd_idx >= cfg.wr_idx))) &&

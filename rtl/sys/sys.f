@@ -23,6 +23,7 @@ rtl/elver_core.sv
 rtl/drain/elver_drain_pkg.sv
 rtl/drain/elver_drain_cfg_if.sv
 rtl/drain/elver_drain_xfer_if.sv
+rtl/drain/elver_drain_ring_level.sv
 rtl/drain/elver_drain_regs.sv
 rtl/drain/elver_drain_ctrl.sv
 rtl/drain/elver_drain_ahb.sv
