@@ -70,6 +70,13 @@ formal:
 	  else echo "FAIL $$f: $${status:-no result} (rc $$rc, $$secs s, $$log)"; bad=1; fi; \
 	done; exit $$bad
 
+# Deliberate one-line RTL faults (tests/mutants/mutants.tsv, demos.tsv), each
+# applied to its own copy of the tree under build/mutants/; the test each
+# names must fail on its copy (tests/mutants/README.md).
+.PHONY: mutants
+mutants:
+	python3 tests/mutants/run_mutants.py --jobs $(NUM_CORES)
+
 # The stock flow writes into its working folder, so it runs on a copy of the
 # sources there; MAKEFLAGS of this make must not reach it.
 FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/elver/base

@@ -32,6 +32,11 @@ module tb_top
   localparam int unsigned NUM_PINS = 22;
   localparam longint unsigned DEFAULT_WATCHDOG = 2_000_000;
   localparam int unsigned MEASURE_TIMEOUT = 2000;
+  // Edges a failed case keeps running, stimulus held, before it ends: the
+  // bound assertions sample the pins one edge after the edge that moved
+  // them, and the ADC checks a capture CONV_CYCLES edges after the
+  // sample-clock rise, which may come on the edge after the first mismatch.
+  localparam int unsigned POST_FAIL_EDGES = CONV_CYCLES_P + 2;
 
   // Packed pin layout of the reference model (tests/model/elver_model.h).
   localparam int unsigned PIN_OEB_HK = 8;
@@ -401,7 +406,7 @@ module tb_top
     longint unsigned edges;
     real delay_ns;
     bit done;
-    if (case_active && meas_started) begin
+    if (case_active && meas_started && !case_failed) begin
       pins  = dut_pins();
       edges = edge_count - meas_edge0;
       done  = meas_safe ? pins_safe(pins) : (((pins ^ meas_snapshot) & meas_mask) != 0);
@@ -1177,6 +1182,13 @@ module tb_top
                elver_model_state(), elver_model_err_code(), elver_model_err_pc(),
                elver_model_fifo_level(), elver_model_flags());
       dump_log();
+      // The verdict is already FAIL; the design and the model run on so that
+      // the checks that report on a later edge (bound assertions, the ADC's
+      // capture check) show what the failure does. An assertion stops the
+      // simulator inside this case, before its FAIL line, so the runner
+      // charges the stop to this case.
+      repeat (POST_FAIL_EDGES) @(posedge clk_i);
+      @(negedge clk_i);
     end
     case_active = 1'b0;
     if (case_failed) begin

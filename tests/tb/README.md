@@ -65,14 +65,18 @@ samples on each edge.
   output pins of the design with the model's prediction (the packed layout of
   `elver_model.h`). MISO is a pin, so every status byte and every streamed
   record bit is checked through the model.
-- **Capture pushes, every cycle.** `u_dut.push_bus` (push, tag, payload,
+- **Capture pushes, every cycle.** `u_dut.u_core.push_bus` (push, tag, payload,
   pair_first, pair_second) is compared with `elver_model_push` in the same
   cycle, whether or not the FIFO accepts the record.
 - On the first mismatch the bench prints the cycle (counted from the case's
   reset), the pin or field, expected and actual values, the model's run
   state, error, FIFO level and flags, and the last 16 events (host frames,
   trigger and reset changes, pin changes predicted by the model, pushes),
-  and fails the case.
+  and fails the case. It then clocks the design and the model for
+  CONV_CYCLES + 2 more edges with the stimulus held before it ends the case,
+  so that the bound assertions and the behavioral ADC and DAC checks report
+  what they see of the same fault (their messages land between the `CASE`
+  block and the `FAIL` line); the verdict stays the first mismatch.
 - **Spec checks of the case** (`expect_*` lines): the SPI host decodes the
   MISO bytes of each frame (status, read-back word, time, READ_ID bytes,
   records) and the case compares them with values written from the

@@ -1,0 +1,103 @@
+# Mutants and fault demos
+
+Deliberate test bugs, kept apart from the product: every fault here is a
+one-line change that `run_mutants.py` writes into its own copy of the tree
+under `build/mutants/<id>/`; the tree itself is never changed.
+
+| file | content |
+|---|---|
+| `mutants.tsv` | the 30 mutants: id, file and line, control or data, the test that must catch it, old and new text, note; its header records the draw (commit, seed, command) and every skipped draw with the reason |
+| `demos.tsv` | the fault demos: a fault, a test, the message that must appear and the simulator's error limit |
+| `run_mutants.py` | applies each fault to a copy and runs its test there |
+| `../cases/mut_*.case` | directed cases written for mutants that survived the existing tests |
+
+`make mutants` runs `python3 tests/mutants/run_mutants.py` (`--jobs N`,
+default the number of cores; `--only ID ...`). It
+
+1. checks the tables: 30 mutants, at least 15 of them control, at most two
+   waived, and each old text still the whole of its line (else it fails:
+   the table must follow any RTL change);
+2. copies the tree (without `build/` and `.git`) once unmodified and once per
+   fault, with the fault applied;
+3. runs every test the tables name on the unmodified copy; each must pass;
+4. runs each fault's test on its copy. A mutant counts as killed only when
+   the test fails; a demo passes only when the test fails and prints the
+   demo's message. A build error, a missing file or a wall-clock time-out
+   is no kill (the benches' cycle watchdogs are). A demo whose `errors` is
+   above 1 runs its simulator with `+verilator+error+limit+N`, so that N
+   failed assertions are reported before it stops (see the demos below).
+
+It prints one line per fault (`KILLED`, `SURVIVED`, `MISSED` for a demo that
+failed without its message, `ERROR`), the waived mutants with their reason,
+and a summary, and exits non-zero unless every run fault is as required.
+
+The tests run through the copy's own `tests/run_tests.py` (its `build()`,
+`run_list()` and `build_and_run_unit()`), so a bench is built and a case is
+run as in `make test`, a single directed case with the same seed; a random
+seed list runs its programs in one simulator process. The top-level bench of
+each copy is built at `-O0` with one make job instead of `-O2`: with many
+copies building at once, compile time dominates and the cases run in under
+a second each.
+
+Last run (`run_mutants.py --jobs 3` on a shared 8-core machine, 11 min
+22 s wall): baseline passed; 29 mutants killed, M02 waived; all nine demos
+fired with their messages; exit status 0. A run with `--jobs` at the core
+count (as `make mutants` runs it) on an idle machine was not measured.
+
+## Mutants
+
+The lines were drawn once with `shuf` on a fixed seed (command in the header
+of `mutants.tsv`); each fault was chosen on its drawn line before any test was
+run on it. Each mutant was then run against every directed case and, where
+its unit has one, its unit bench; the table names one test that kills it.
+
+- M20 (`last_sample_q` with its least significant bit stuck at 1) survived
+  every directed case (the execute stage has no unit bench): no CMPW bound
+  sat at the sample value.
+  `mut_cmpw_lsb` reseeds the bench's ADC so that the sample value is known,
+  puts windows at v, v+1 and v-1, and checks that the stream still carries
+  that value, so that the case fails, rather than goes blind, if the bench's
+  stimulus changes.
+- M02 (reset value of the host controller's received-byte index) is waived
+  as equivalent: the index is reloaded by `frame_start` before any byte of a
+  frame is counted, and the SPI slave always reports `frame_start` first,
+  also after a reset inside a frame. No eqy proof was attempted: the
+  equivalence rests on the order in which the SPI slave reports a frame,
+  not on the host controller's logic alone.
+
+## Fault demos
+
+`demos.tsv` plants a fault for the behavioral ADC's two checks (bus
+contention, capture while nothing drives the bus) and for each concurrent
+SVA counterpart of the formal properties listed in `formal/README.md`.
+
+| demo | check | fault | message printed |
+|---|---|---|---|
+| D01 | ADC bus contention | a channel SEL drives its own and the next channel's enable low | `ADC: bus contention at ..., 2 enables low`, before the pin mismatch; then `a_single_oe` stops the simulator |
+| D02 | ADC capture while undriven | the HK enable never goes low | `ADC: capture edge at ... with no source driving the bus`, after the mismatch on `adc_oeb_hk_no` |
+| D03 | `a_single_oe` | CH0's enable low with every channel source | `more than one ADC output enable low`, with `a_oe_ch_is_source` on the same edge (error limit 2) |
+| D04 | `a_break_before_make` | the HK enable falls on SEL's issue edge | `OE fell while another OE was low`, after the mismatch on `adc_oeb_hk_no` |
+| D05 | `a_safe_after_reset` | reset drives SYNC low | fires in the bench's own reset, where no pin is compared |
+| D06 | `a_safe_after_abort` | ABORT leaves the enables as they are | `pins not in the safe state on the edge after ABORT while running`, after `a_safe_when_stopped` on the same edge (error limit 2) |
+| D07 | `a_abort_state` | ABORT ends in state DONE | fires; no pin differs |
+| D08 | `a_safe_when_stopped` | a stop leaves CAL_EN set | `pins not in the safe state while the sequencer is stopped`, after the mismatch on `dac_cal_en_o` |
+| D09 | `a_running_pin` | reset leaves the state RUNNING | fires |
+
+The faults of D02, D03, D04, D06 and D08 show first at the pins. The bench
+compares every pin with the model in the middle of the cycle after the edge
+that moved it, while a bound assertion samples the pins at the next clock
+edge and the ADC's capture check runs at the capture edge. After a case's
+first failure the bench therefore keeps the design and the model running
+for CONV_CYCLES + 2 edges with the stimulus held before it ends the case
+(the verdict stays the first failure's); an assertion that fails in that
+time stops the simulator inside the case, which the runner reports as the
+failed case.
+
+Verilator stops at the first failed assertion, and it evaluates the
+assertions of one edge in an order of its own scheduling, not the order of
+the source. D06's fault also fails `a_safe_when_stopped` on the same edge
+(any pin left unsafe by an ABORT that reaches ABORTED does), and with the
+default limit of 1 only that message appeared; D03's fault also fails
+`a_oe_ch_is_source`. These two demos run with an error limit of 2, so that
+the message under demo appears whatever the order. The faults themselves
+are unchanged.
