@@ -34,8 +34,9 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_F) $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
 	slang --top elver_drain_top -Werror -f rtl/drain/drain.f -f rtl/checkers/drain_checkers.f
-	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f
-	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f
+	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f -f rtl/checkers/jtag_checkers.f
+	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
+	  -f rtl/checkers/jtag_checkers.f
 
 # verible-verilog-format checks one file at a time; report every offender.
 lint-format:
@@ -45,6 +46,22 @@ lint-format:
 
 test:
 	python3 tests/run_tests.py
+
+# RUN and ABORT over JTAG on the system top, in core edges after the TCK rise
+# of bit 7 of the command byte (JTAG page, section "Figures"): builds and runs
+# the tb_sys_jtag bench (also run by make test) and prints its figures.
+JTAG_LATENCY_DIR := $(BUILD)/jtag_ver/latency
+.PHONY: jtag-latency
+jtag-latency:
+	mkdir -p $(JTAG_LATENCY_DIR)
+	verilator --binary --timing -j 2 --top-module tb_sys_jtag --timescale 1ps/1ps --x-initial unique \
+	  --x-assign unique --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -Mdir $(JTAG_LATENCY_DIR) \
+	  -o tb_sys_jtag $$(grep -v '^//' tests/unit/tb_sys_jtag.f) > $(JTAG_LATENCY_DIR)/build.log 2>&1 \
+	  || { grep '%Error' $(JTAG_LATENCY_DIR)/build.log | head -20; exit 1; }
+	$(JTAG_LATENCY_DIR)/tb_sys_jtag +verilator+rand+reset+2 +verilator+seed+7 \
+	  > $(JTAG_LATENCY_DIR)/run.log 2>&1 || { grep -i 'fail\|error' $(JTAG_LATENCY_DIR)/run.log; exit 1; }
+	grep -q '^PASS tb_sys_jtag' $(JTAG_LATENCY_DIR)/run.log
+	grep '^MEASURE jtag_' $(JTAG_LATENCY_DIR)/run.log
 
 elab:
 	mkdir -p $(BUILD)/elab

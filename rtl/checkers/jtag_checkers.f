@@ -1,0 +1,2 @@
+rtl/checkers/elver_jtag_chk.sv
+rtl/checkers/jtag_binds.sv
