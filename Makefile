@@ -1,7 +1,8 @@
-# elver-seq checks: lint, test, elab (per landing), formal, synth (to
-# floorplan), clean. Lint and elab cover the sequencer, each companion block
-# alone and the system top. All output goes under build/ or, for the OpenROAD flow,
-# under FLOW_WORK outside the repository.
+# elver-seq checks: lint, test, elab, coverage, formal, mutants (per
+# landing), synth, pnr, gls (before a release), clean. Lint and elab cover the
+# sequencer, each companion block alone and the system top. All output goes
+# under build/ or, for the OpenROAD flow, under FLOW_WORK outside the
+# repository.
 
 SHELL := bash
 .SHELLFLAGS := -euo pipefail -c
@@ -75,6 +76,9 @@ elab:
 coverage:
 	python3 tests/coverage/coverage.py --jobs $(NUM_CORES)
 
+# One line per .sby. Only "DONE (PASS" with rc 0 passes: a failed proof or
+# cover, UNKNOWN (induction not closed), TIMEOUT (each .sby sets one; the
+# outer limit catches a hang), ERROR or a missing sby all fail.
 formal:
 	@sbys=$$(ls formal/*.sby 2>/dev/null) || { echo "no formal/*.sby" >&2; exit 1; }; \
 	mkdir -p $(BUILD)/formal; bad=0; \
