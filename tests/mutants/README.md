@@ -39,10 +39,9 @@ each copy is built at `-O0` with one make job instead of `-O2`: with many
 copies building at once, compile time dominates and the cases run in under
 a second each.
 
-Last run (`run_mutants.py --jobs 3` on a shared 8-core machine, 11 min
-22 s wall): baseline passed; 29 mutants killed, M02 waived; all nine demos
-fired with their messages; exit status 0. A run with `--jobs` at the core
-count (as `make mutants` runs it) on an idle machine was not measured.
+Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 242 s wall):
+baseline passed; 29 mutants killed, M02 waived; all nine demos fired with
+their messages; exit status 0.
 
 ## Mutants
 
