@@ -18,46 +18,10 @@ module elver_jtag_chk (
     input logic       cmd_frame_error,
     input logic       cmd_refused
 );
-  // State codes of the JTAG page, section "TAP controller".
-  localparam logic [3:0] ST_EXIT2_DR = 4'h0;
-  localparam logic [3:0] ST_EXIT1_DR = 4'h1;
-  localparam logic [3:0] ST_SHIFT_DR = 4'h2;
-  localparam logic [3:0] ST_PAUSE_DR = 4'h3;
-  localparam logic [3:0] ST_SELECT_IR = 4'h4;
-  localparam logic [3:0] ST_UPDATE_DR = 4'h5;
-  localparam logic [3:0] ST_CAPTURE_DR = 4'h6;
-  localparam logic [3:0] ST_SELECT_DR = 4'h7;
-  localparam logic [3:0] ST_EXIT2_IR = 4'h8;
-  localparam logic [3:0] ST_EXIT1_IR = 4'h9;
-  localparam logic [3:0] ST_SHIFT_IR = 4'hA;
-  localparam logic [3:0] ST_PAUSE_IR = 4'hB;
-  localparam logic [3:0] ST_RUN_IDLE = 4'hC;
-  localparam logic [3:0] ST_UPDATE_IR = 4'hD;
-  localparam logic [3:0] ST_CAPTURE_IR = 4'hE;
-  localparam logic [3:0] ST_RESET = 4'hF;
+  import elver_jtag_tap_ref_pkg::*;
+
   // Cycles after reset before the history registers are meaningful.
   localparam int unsigned SETTLE_CYCLES = 2;
-
-  function automatic logic [3:0] successor(input logic [3:0] cur, input logic tms_bit);
-    case (cur)
-      ST_RESET:      return tms_bit ? ST_RESET : ST_RUN_IDLE;
-      ST_RUN_IDLE:   return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_DR:  return tms_bit ? ST_SELECT_IR : ST_CAPTURE_DR;
-      ST_CAPTURE_DR: return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_SHIFT_DR:   return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_EXIT1_DR:   return tms_bit ? ST_UPDATE_DR : ST_PAUSE_DR;
-      ST_PAUSE_DR:   return tms_bit ? ST_EXIT2_DR : ST_PAUSE_DR;
-      ST_EXIT2_DR:   return tms_bit ? ST_UPDATE_DR : ST_SHIFT_DR;
-      ST_UPDATE_DR:  return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_IR:  return tms_bit ? ST_RESET : ST_CAPTURE_IR;
-      ST_CAPTURE_IR: return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_SHIFT_IR:   return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_EXIT1_IR:   return tms_bit ? ST_UPDATE_IR : ST_PAUSE_IR;
-      ST_PAUSE_IR:   return tms_bit ? ST_EXIT2_IR : ST_PAUSE_IR;
-      ST_EXIT2_IR:   return tms_bit ? ST_UPDATE_IR : ST_SHIFT_IR;
-      default:       return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-    endcase
-  endfunction
 
   // Synchronizer model with the reset values of the page (TCK 0, TMS 1,
   // TRST_N 0) and the TCK edge flop.
@@ -118,7 +82,7 @@ module elver_jtag_chk (
   // ----------------------------------------------------- TAP states
   a_tap_rise_successor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    settled && tck_rise |=> tap_state == successor(
+    settled && tck_rise |=> tap_state == tap_successor(
       $past(tap_state), $past(tms_sync)
   ))
   else $error("TAP state is not the successor chosen by TMS");

@@ -1,2 +1,3 @@
+rtl/checkers/elver_jtag_tap_ref_pkg.sv
 rtl/checkers/elver_jtag_chk.sv
 rtl/checkers/jtag_binds.sv

@@ -4,6 +4,7 @@ rtl/jtag/elver_jtag_pkg.sv
 rtl/jtag/elver_jtag_tap_ctrl.sv
 rtl/jtag/elver_jtag_tap.sv
 rtl/jtag/elver_jtag_top.sv
+rtl/checkers/elver_jtag_tap_ref_pkg.sv
 rtl/checkers/elver_jtag_chk.sv
 rtl/checkers/jtag_binds.sv
 tests/unit/tb_unit_shell.sv

@@ -4,6 +4,7 @@
 // every scan checked again at the adapter (IDCODE, IR capture, BYPASS,
 // STATUS, CMD bytes both ways).
 module tb_jtag;
+  import elver_jtag_tap_ref_pkg::*;
   localparam longint CLK_HALF_PS = 10173;
   localparam longint CLK_PS = 2 * CLK_HALF_PS;
   localparam int unsigned WATCHDOG_CYCLES = 8000000;
@@ -14,15 +15,7 @@ module tb_jtag;
   localparam int unsigned CMD_FRAMES = 1500;
   localparam int unsigned WALK_STEPS = 40000;
 
-  // State codes and instructions of the JTAG page.
-  localparam logic [3:0] ST_EXIT2_DR = 4'h0;
-  localparam logic [3:0] ST_EXIT1_DR = 4'h1;
-  localparam logic [3:0] ST_SHIFT_DR = 4'h2;
-  localparam logic [3:0] ST_PAUSE_DR = 4'h3;
-  localparam logic [3:0] ST_CAPTURE_DR = 4'h6;
-  localparam logic [3:0] ST_SHIFT_IR = 4'hA;
-  localparam logic [3:0] ST_RUN_IDLE = 4'hC;
-  localparam logic [3:0] ST_RESET = 4'hF;
+  // Instructions of the JTAG page (state codes: elver_jtag_tap_ref_pkg).
   localparam logic [3:0] INSTR_IDCODE = 4'h1;
   localparam logic [3:0] INSTR_CMD = 4'h2;
   localparam logic [3:0] INSTR_STATUS = 4'h3;

@@ -14,6 +14,8 @@ module tb_jtag_driver #(
     output logic tdi,
     output logic trst_n
 );
+  import elver_jtag_tap_ref_pkg::*;
+
   // Pin changes keep this far from a rising clock edge, so that the
   // synchronizers see each change on a predictable edge.
   localparam longint EDGE_MARGIN_PS = 1500;
@@ -27,23 +29,6 @@ module tb_jtag_driver #(
   // cycles after the rise, rather than in the low phase.
   localparam int MODE_MIN_HOLD = 3;
 
-  // TAP state codes of the JTAG page, section "TAP controller".
-  localparam logic [3:0] ST_EXIT2_DR = 4'h0;
-  localparam logic [3:0] ST_EXIT1_DR = 4'h1;
-  localparam logic [3:0] ST_SHIFT_DR = 4'h2;
-  localparam logic [3:0] ST_PAUSE_DR = 4'h3;
-  localparam logic [3:0] ST_SELECT_IR = 4'h4;
-  localparam logic [3:0] ST_UPDATE_DR = 4'h5;
-  localparam logic [3:0] ST_CAPTURE_DR = 4'h6;
-  localparam logic [3:0] ST_SELECT_DR = 4'h7;
-  localparam logic [3:0] ST_EXIT2_IR = 4'h8;
-  localparam logic [3:0] ST_EXIT1_IR = 4'h9;
-  localparam logic [3:0] ST_SHIFT_IR = 4'hA;
-  localparam logic [3:0] ST_PAUSE_IR = 4'hB;
-  localparam logic [3:0] ST_RUN_IDLE = 4'hC;
-  localparam logic [3:0] ST_UPDATE_IR = 4'hD;
-  localparam logic [3:0] ST_CAPTURE_IR = 4'hE;
-  localparam logic [3:0] ST_RESET = 4'hF;
 
   int                mode;
   // The sequence to run: one entry per TCK period; TDO sampled at each rise.
@@ -229,27 +214,6 @@ module tb_jtag_driver #(
     seq_tdi.push_back(tdi_value);
   endtask
 
-  function automatic logic [3:0] next_state(input logic [3:0] cur, input logic tms_bit);
-    case (cur)
-      ST_RESET:      return tms_bit ? ST_RESET : ST_RUN_IDLE;
-      ST_RUN_IDLE:   return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_DR:  return tms_bit ? ST_SELECT_IR : ST_CAPTURE_DR;
-      ST_CAPTURE_DR: return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_SHIFT_DR:   return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_EXIT1_DR:   return tms_bit ? ST_UPDATE_DR : ST_PAUSE_DR;
-      ST_PAUSE_DR:   return tms_bit ? ST_EXIT2_DR : ST_PAUSE_DR;
-      ST_EXIT2_DR:   return tms_bit ? ST_UPDATE_DR : ST_SHIFT_DR;
-      ST_UPDATE_DR:  return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_IR:  return tms_bit ? ST_RESET : ST_CAPTURE_IR;
-      ST_CAPTURE_IR: return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_SHIFT_IR:   return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_EXIT1_IR:   return tms_bit ? ST_UPDATE_IR : ST_PAUSE_IR;
-      ST_PAUSE_IR:   return tms_bit ? ST_EXIT2_IR : ST_PAUSE_IR;
-      ST_EXIT2_IR:   return tms_bit ? ST_UPDATE_IR : ST_SHIFT_IR;
-      default:       return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-    endcase
-  endfunction
-
   // --------------------------------------------------- scan building
   task automatic begin_seq();
     shift_index.delete();
@@ -258,7 +222,7 @@ module tb_jtag_driver #(
   task automatic step(input logic tms_value, input logic tdi_value);
     if (walk == ST_SHIFT_DR || walk == ST_SHIFT_IR) shift_index.push_back(seq_tms.size());
     add(tms_value, tdi_value);
-    walk = next_state(walk, tms_value);
+    walk = tap_successor(walk, tms_value);
   endtask
 
   // Five TMS-high rises from any state, then Run-Test/Idle.

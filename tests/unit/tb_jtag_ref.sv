@@ -31,49 +31,13 @@ module tb_jtag_ref #(
     output logic       fall,
     output logic       test_reset
 );
-  // State codes as tabulated in the JTAG page, section "TAP controller".
-  localparam logic [3:0] ST_EXIT2_DR = 4'h0;
-  localparam logic [3:0] ST_EXIT1_DR = 4'h1;
-  localparam logic [3:0] ST_SHIFT_DR = 4'h2;
-  localparam logic [3:0] ST_PAUSE_DR = 4'h3;
-  localparam logic [3:0] ST_SELECT_IR = 4'h4;
-  localparam logic [3:0] ST_UPDATE_DR = 4'h5;
-  localparam logic [3:0] ST_CAPTURE_DR = 4'h6;
-  localparam logic [3:0] ST_SELECT_DR = 4'h7;
-  localparam logic [3:0] ST_EXIT2_IR = 4'h8;
-  localparam logic [3:0] ST_EXIT1_IR = 4'h9;
-  localparam logic [3:0] ST_SHIFT_IR = 4'hA;
-  localparam logic [3:0] ST_PAUSE_IR = 4'hB;
-  localparam logic [3:0] ST_RUN_IDLE = 4'hC;
-  localparam logic [3:0] ST_UPDATE_IR = 4'hD;
-  localparam logic [3:0] ST_CAPTURE_IR = 4'hE;
-  localparam logic [3:0] ST_RESET = 4'hF;
+  import elver_jtag_tap_ref_pkg::*;
+
   // Instruction codes, section "Instructions"; every other code is BYPASS.
   localparam logic [3:0] INSTR_IDCODE = 4'h1;
   localparam logic [3:0] INSTR_CMD = 4'h2;
   localparam logic [3:0] INSTR_STATUS = 4'h3;
   localparam logic [3:0] IR_CAPTURE = 4'b0001;
-
-  function automatic logic [3:0] next_state(input logic [3:0] cur, input logic tms_bit);
-    case (cur)
-      ST_RESET:      return tms_bit ? ST_RESET : ST_RUN_IDLE;
-      ST_RUN_IDLE:   return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_DR:  return tms_bit ? ST_SELECT_IR : ST_CAPTURE_DR;
-      ST_CAPTURE_DR: return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_SHIFT_DR:   return tms_bit ? ST_EXIT1_DR : ST_SHIFT_DR;
-      ST_EXIT1_DR:   return tms_bit ? ST_UPDATE_DR : ST_PAUSE_DR;
-      ST_PAUSE_DR:   return tms_bit ? ST_EXIT2_DR : ST_PAUSE_DR;
-      ST_EXIT2_DR:   return tms_bit ? ST_UPDATE_DR : ST_SHIFT_DR;
-      ST_UPDATE_DR:  return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;
-      ST_SELECT_IR:  return tms_bit ? ST_RESET : ST_CAPTURE_IR;
-      ST_CAPTURE_IR: return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_SHIFT_IR:   return tms_bit ? ST_EXIT1_IR : ST_SHIFT_IR;
-      ST_EXIT1_IR:   return tms_bit ? ST_UPDATE_IR : ST_PAUSE_IR;
-      ST_PAUSE_IR:   return tms_bit ? ST_EXIT2_IR : ST_PAUSE_IR;
-      ST_EXIT2_IR:   return tms_bit ? ST_UPDATE_IR : ST_SHIFT_IR;
-      default:       return tms_bit ? ST_SELECT_DR : ST_RUN_IDLE;  // Update-IR
-    endcase
-  endfunction
 
   // Two-flop synchronizers (first and second flop) and the TCK edge flop.
   logic        tck_meta;
@@ -164,7 +128,7 @@ module tb_jtag_ref #(
         frame_q  <= 1'b0;
       end else begin
         if (rise) begin
-          state_q <= next_state(state_q, tms_sync);
+          state_q <= tap_successor(state_q, tms_sync);
           case (state_q)
             ST_CAPTURE_IR: ir_shift_q <= IR_CAPTURE;
             ST_SHIFT_IR: ir_shift_q <= {tdi_sync, ir_shift_q[3:1]};
