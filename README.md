@@ -114,7 +114,7 @@ unknown word on a read of the address written on the same edge, and a bound
 checker flags any use of such a word in every simulation.
 
 The last `make pnr` took 35 minutes on 4 cores; the last `.ci/run` took
-22 minutes 25 s on 8 cores from a clean clone with an empty HOME (lint 4 s, test 594 s, elab 1 s, coverage 474 s, formal 30 s, mutants 242 s).
+22 minutes 7 s on 8 cores from a clean clone with an empty HOME (lint 3 s, test 596 s, elab 1 s, coverage 469 s, formal 32 s, mutants 225 s).
 
 What was not run for the release: `make pnr` on `elver_drain_top`,
 `elver_jtag_top` or `elver_sys_top` (the flow builds `elver_top` only);
