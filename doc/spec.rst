@@ -496,6 +496,9 @@ RUNNING   1    a program runs
 DONE      2    stopped by HALT
 ERROR     3    stopped by an error
 ABORTED   4    stopped by ABORT
+STOPPED   5    stopped by the external stop request (section 17): a
+               companion block's stop, or an ABORT sent on a transport
+               that a command-port arbiter refused
 ========= ==== ==========================================================
 
 Idle prefetch: while not running the fetch unit holds word 0 in D and its
@@ -524,6 +527,9 @@ the reset state and the state after every stop.
   stop after the last falling edge only raises SYNC early: the word is
   complete (a stop on the edge of the last fall leaves it undefined). A SAMPLE cut by ABORT
   pushes no record.
+* External stop request (section 17): on the edge after a cycle in which
+  the request is high while RUNNING, with the same rules as ABORT (state
+  STOPPED).
 * HALT, error: on the edge on which HALT or the faulting word issues.
 
 ABORT decoded in cycle A: everything of cycle A takes effect as usual
@@ -532,7 +538,9 @@ no capture on edge A+1 or later, no push and no flag. One exception keeps a
 TSTAMP pair atomic: if its coarse record was pushed in cycle A, its fine
 record is still pushed in cycle A+1. ABORT wins over a HALT or an error halt
 decided in the same cycle (state ABORTED; the error code and PC are not
-recorded).
+recorded). The external stop request acts as ABORT in every respect but the
+state it leaves (STOPPED); an ABORT decoded in the same cycle wins
+(ABORTED).
 
 8. Capture records and FIFO
 ===========================
@@ -656,6 +664,11 @@ SDO low on their edge, leaving the frame incomplete.
   counter increments on the same edge.
 * Reset: all zero. The time base runs whether or not a program runs.
 * A load in a cycle in which a tick is due wins: the tick is lost.
+* Two load sources: the host's LOAD_TIME and the time-load port of
+  section 17 (a companion block, ``elver_top`` ties it off). Priority on one
+  edge: host LOAD_TIME, then the time-load port, then the tick. At most one
+  of them acts on an edge; the losers are lost, and the port's
+  ``host_load`` tells the companion that its load of that cycle was lost.
 * Load (host LOAD_TIME): on the edge after the cycle in which the command's
   last byte is complete, coarse and fine take the loaded value and the
   prescaler restarts at 0. The first fine increment follows FINE_DIV edges
@@ -763,6 +776,8 @@ CLEAR_FIFO  0x61 --                           --                        byte 0
 A command acts in the byte cycle of the byte in the "acts" column; its
 effect appears on the next edge. In detail:
 
+* While the memory test port owns the memories (section 17), RUN,
+  WRITE_WORD and READ_WORD are refused with BUSY exactly as while RUNNING.
 * **WRITE_WORD**: refused while RUNNING (memory unchanged, sticky BUSY set;
   BUSY only, whatever the address); otherwise an address of 64 or more is
   refused with BAD_CMD. Otherwise the word is
@@ -1065,3 +1080,108 @@ cover point                          reached when                               
 NOP, RUN, ABORT, CLEAR_FLAGS, CLEAR_FIFO and unknown codes are one byte long,
 so byte 0 is their only byte. RUN, WRITE_WORD and READ_WORD are the commands
 that can be refused with BUSY. ENDLOOP never enters X.
+
+17. Companion hooks
+===================
+
+Four hooks of ``elver_core`` let companion blocks attach without changing
+the sequencer. ``elver_top`` ties every one off, and then the block behaves
+exactly as sections 1 to 16 say. The system top (system page) connects them.
+
+=================== ================== ================================= =============
+hook                port of the core   direction and use                 tie-off
+=================== ================== ================================= =============
+push observation    ``push_obs``       out: every capture push           unconnected
+                    (``elver_push_if``)
+external stop       ``ext_stop_i``     in: stop a running program        0
+time load           ``tload``          in: load coarse and fine; out:    load 0
+                    (``elver_tload_if``) time registers, host load
+memory test         ``mtest_prog``,    in: memory test port of the       test mode 0
+                    ``mtest_cap``      program and capture memories
+                    (``elver_mtest_if``)
+=================== ================== ================================= =============
+
+Push observation
+----------------
+
+``push_obs`` carries exec's push (``push``, ``pair_first``, ``pair_second``,
+``tag``, ``payload``) in the cycle of the push, whether the FIFO accepts or
+drops it (section 8). The record is as pushed: no VALID or DROPPED flag. An
+observer can neither stall nor alter a push. Housekeeping samples are the
+pushes with a tag of 8 to 11 (HK0..HK3), the sample in payload bits [13:0];
+a SAMPLE with nocap pushes nothing and is not observed.
+
+External stop request
+---------------------
+
+``ext_stop_i`` is sampled in every cycle. In a cycle in which it is high and
+the state is RUNNING, the sequencer stops as for an ABORT decoded in that
+cycle (section 7, safe state): safe state on the next edge, state STOPPED,
+``running_o`` low, every rule of ABORT on pushes, flags and a TSTAMP pair.
+An ABORT decoded in the same cycle wins (ABORTED). High while not running: no
+effect. A request held high stops every program one edge after its first
+issue edge, so a companion pulses it for one cycle.
+
+::
+
+   cycle       c-1   c     c+1   c+2
+   ext_stop_i  __/‾‾‾‾‾\_________        (from a companion's flop, edge c)
+   state       RUN   RUN   STOPPED
+   OEs, SYNC   ...   ...   safe          (edge c+1: within two cycles)
+   running_o   ‾‾‾‾‾‾‾‾‾‾‾‾\______
+
+Time load
+---------
+
+The companion raises ``tload.load`` for one cycle with ``load_coarse`` and
+``load_fine``; on the next edge coarse and fine take them and the prescaler
+restarts at 0, unless a host LOAD_TIME acts in the same cycle
+(``tload.host_load`` high), which wins (section 11). ``coarse``, ``fine``
+and ``presc`` are the time base's registers in the cycle.
+
+The sequencer across a load applied on edge L (either source):
+
+* The loaded time is the time of cycle L and later: an instruction that
+  issues on L records (SAMPLE, TSTAMP) the loaded time; one that issued on
+  L-1 or earlier recorded the time of its issue cycle.
+* WAIT_TIME in X across L: the wait ends in the first cycle in which the
+  target is reached (section 5), so a jump back waits for the new match and a
+  jump onto the target ends on time. A load through the time-load port that
+  jumps past the target (fine(L) reached and not equal) ends the wait in
+  cycle L and sets LATE on L+1: the host did not ask for the jump. A host
+  LOAD_TIME that jumps past the target ends the wait without LATE, as in
+  release 1.0 (section 5).
+* A load on a fine-tick boundary: the tick is lost (section 11).
+
+Memory test port
+----------------
+
+``mtest_prog`` (``AW`` 6, ``DW`` = ``PROG_PHYS_W`` = 32) and ``mtest_cap``
+(``AW`` 6, ``DW`` = ``CAP_PHYS_W`` = 44) reach the test port of the
+program and capture memories' ``elver_ram_1r1w`` through
+``elver_seq_fetch`` and ``elver_cap_fifo``. The physical width is that of
+the SRAM macro tiling (section 15), padding bits included; the behavioral
+array of simulation has the same width, its padding written 0 by the
+functional port, so a memory test sees the same word in both.
+
+In a cycle in which a memory's ``test_mode`` is high, its write enable,
+write address, write data and read address come from the test port, and
+``rdata`` is the physical word read at the address of the previous cycle.
+With ``test_mode`` low the test port is ignored and the memory's timing is
+that of sections 6 and 8. ``elver_core`` sees *memory test* while either
+``test_mode`` is high, and then:
+
+* RUN, WRITE_WORD and READ_WORD are refused with BUSY (section 12); RUN is
+  also refused in the cycle after memory test ends, while the idle prefetch
+  refreshes (as after a stop).
+* The fetch unit holds its written-word and ENDLOOP maps clear and its idle
+  prefetch flushed, so after the test every word counts as unwritten: a RUN
+  without a reload halts with UNWRITTEN at PC 0.
+* The capture FIFO is held empty as by a CLEAR_FIFO in every cycle
+  (``flush`` high, OVERFLOW and the dropped count kept) and takes no push.
+* A memory test controller starts only while the state is not RUNNING; a
+  program write whose RAM write falls in the first cycle of memory test is
+  lost with the rest of the memory.
+
+A read of the address written on the same edge is undefined on the test port
+as on the functional one (section 15); a controller never does it.

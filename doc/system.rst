@@ -84,6 +84,15 @@ its CMD frames and the arbiter in full (sections 7 and 9); in short:
   latency is that of a lone front end (RUN: first pin action on edge 4 after
   the last SCK or TCK rise of the RUN byte, 5 for a SEL to a channel).
 * JTAG STATUS (IR 0x3) reads 0xFF while the SPI slave owns the port.
+* Cross-transport ABORT: a refused frame whose command byte (its first
+  complete byte) is ABORT (0x31) still stops a running program, so that the
+  safety command never depends on which transport is busy. The arbiter
+  raises ``abort_o`` in the byte cycle of that byte; it drives the core's
+  external stop request (section 6), so the pins reach the safe state on the
+  next edge, as for an ABORT on the owning transport, and the state becomes
+  STOPPED (sequencer specification, section 17). The rest of the frame is
+  refused as any other, 0xFF is sent and COLLISION is set. An ABORT byte
+  later in a refused frame is payload, not a command, and stops nothing.
 
 ``JTAG_IDCODE_P`` (default 0x1455_3001) sets the IDCODE register. With no
 JTAG adapter, tie ``jtag_trst_ni`` low (the TAP stays in Test-Logic-Reset and
@@ -105,3 +114,42 @@ JTAG TAP, arbiter  core command port      section 3; JTAG front end
 
 A host CLEAR_FIFO, a sequencer stop and the owner switch reach the drain
 engine as described in the drain engine specification, section 10.
+
+5. APB address map
+==================
+
+The system APB slave port has PADDR[15:0]. The APB decoder
+(``elver_apb_dec``, ``rtl/sys/``) routes PSEL by PADDR[15:12] to one 4 KB
+region; the region's slave sees PADDR[11:0] and keeps its own register
+offsets. Every slave follows the drain engine's APB conventions (drain
+engine specification, APB timing): word registers at PADDR[11:2], PREADY
+high exactly in the cycle after the setup phase, PSLVERR for an unused
+offset or an illegal write, PRDATA zero outside a read.
+
+=========== ================= ======================================== ==============
+PADDR[15:12] region            slave                                    page
+=========== ================= ======================================== ==============
+0x0         0x0000 - 0x0FFF   drain engine (``elver_drain_regs``)      drain engine
+0x1         0x1000 - 0x1FFF   housekeeping limit monitor               HK monitor
+0x2         0x2000 - 0x2FFF   external time sync                       time sync
+0x3         0x3000 - 0x3FFF   March memory BIST                        memory BIST
+0x4 - 0xF   0x4000 - 0xFFFF   none: the decoder completes the access   --
+                              itself, PREADY in the cycle after the
+                              setup phase with PSLVERR, PRDATA 0
+=========== ================= ======================================== ==============
+
+6. Core hooks
+=============
+
+The sequencer specification, section 17, defines the four hooks of
+``elver_core``; here they connect as follows.
+
+=================== =============================================================
+hook                connected to
+=================== =============================================================
+push observation    the HK limit monitor's record input
+external stop       OR of the HK monitor's stop request and the command-port
+                    arbiter's cross-transport ABORT (section 3)
+time load           the time-sync block
+memory test         the March BIST controller (program and capture memories)
+=================== =============================================================

@@ -8,6 +8,8 @@ rtl/elver_dac_if.sv
 rtl/elver_time_if.sv
 rtl/elver_push_if.sv
 rtl/elver_capr_if.sv
+rtl/elver_mtest_if.sv
+rtl/elver_tload_if.sv
 rtl/elver_sync.sv
 rtl/elver_ram_1r1w.sv
 rtl/elver_spi_slave.sv

@@ -93,7 +93,10 @@ package elver_pkg;
     ST_RUNNING = 3'd1,
     ST_DONE    = 3'd2,
     ST_ERROR   = 3'd3,
-    ST_ABORTED = 3'd4
+    ST_ABORTED = 3'd4,
+    // Stopped by the core's external stop request (a companion block, or an
+    // ABORT that a command-port arbiter refused as a frame).
+    ST_STOPPED = 3'd5
   } state_e;
 
   // Instruction handed from fetch (D stage) to exec. field is the word's
@@ -153,5 +156,36 @@ package elver_pkg;
   localparam int unsigned SUM_OVERFLOW = 2;
   localparam int unsigned SUM_TIMING = 1;
   localparam int unsigned SUM_HOST_ERR = 0;
+
+  // ------------------------------------------------------ memory test
+  // Width of the physical word behind elver_ram_1r1w: a 64-word memory is
+  // tiled from the SRAM macros (one 64x22 up to 22 bits, one 64x32 up to 32,
+  // two 64x22 up to 44), any other depth is a flop array of its own width.
+  // The behavioral array has the same width, padding bits included, so that
+  // a memory test sees one word shape in simulation and on the chip.
+  localparam int unsigned RAM_MACRO_DEPTH = 64;
+  localparam int unsigned RAM_NARROW_W = 22;
+  localparam int unsigned RAM_WIDE_W = 32;
+
+  function automatic int unsigned ram_tile_width(int unsigned depth, int unsigned width);
+    if (depth != RAM_MACRO_DEPTH) begin
+      return width;
+    end
+    return (width > RAM_NARROW_W && width <= RAM_WIDE_W) ? RAM_WIDE_W : RAM_NARROW_W;
+  endfunction
+
+  function automatic int unsigned ram_phys_width(int unsigned depth, int unsigned width);
+    int unsigned tile_w;
+    tile_w = ram_tile_width(depth, width);
+    return ((width + tile_w - 1) / tile_w) * tile_w;
+  endfunction
+
+  // The two memories the memory test port reaches.
+  localparam int unsigned MT_MEMS = 2;
+  localparam int unsigned MT_MEM_PROG = 0;
+  localparam int unsigned MT_MEM_CAP = 1;
+  localparam int unsigned CAP_AW = $clog2(CAP_DEPTH);
+  localparam int unsigned PROG_PHYS_W = ram_phys_width(PROG_DEPTH, PROG_WIDTH);
+  localparam int unsigned CAP_PHYS_W = ram_phys_width(CAP_DEPTH, REC_W);
 
 endpackage

@@ -8,6 +8,8 @@ rtl/elver_dac_if.sv
 rtl/elver_time_if.sv
 rtl/elver_push_if.sv
 rtl/elver_capr_if.sv
+rtl/elver_mtest_if.sv
+rtl/elver_tload_if.sv
 rtl/elver_sync.sv
 rtl/elver_ram_1r1w.sv
 rtl/elver_spi_slave.sv
@@ -32,4 +34,5 @@ rtl/jtag/elver_jtag_pkg.sv
 rtl/jtag/elver_jtag_tap_ctrl.sv
 rtl/jtag/elver_jtag_tap.sv
 rtl/jtag/elver_cmd_arb.sv
+rtl/sys/elver_sys_pkg.sv
 rtl/sys/elver_sys_top.sv
