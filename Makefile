@@ -14,7 +14,6 @@ RTL_F := rtl/elver.f
 CHECKERS_F := rtl/checkers/checkers.f
 BUILD := build
 FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.sv' -o -name '*.svh' | sort)
-FLOW_WORK ?= /tmp/elver_flow
 NUM_CORES ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls clean
@@ -99,38 +98,50 @@ mutants:
 	python3 tests/mutants/run_mutants.py --jobs $(NUM_CORES)
 
 # The stock flow writes into its working folder, so it runs on a copy of the
-# sources there; MAKEFLAGS of this make must not reach it.
-FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/elver/base
+# sources there; MAKEFLAGS of this make must not reach it. BLOCK names the top
+# to build (flow/blocks/BLOCK.mk holds its settings); each block has its own
+# working folder.
+BLOCK ?= elver_top
+FLOW_BLOCKS := $(basename $(notdir $(wildcard flow/blocks/*.mk)))
+FLOW_WORK ?= /tmp/elver_flow/$(BLOCK)
+FLOW_NICKNAME = $(if $(filter elver_top,$(BLOCK)),elver,$(BLOCK:_top=))
+FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/$(FLOW_NICKNAME)/base
 FLOW_MAKE = cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG=$(FLOW_WORK)/flow/config.mk NUM_CORES=$(NUM_CORES)
+  DESIGN_CONFIG=$(FLOW_WORK)/flow/blocks/$(BLOCK).mk NUM_CORES=$(NUM_CORES)
 FLOW_COPY = mkdir -p $(FLOW_WORK) && rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results \
   $(FLOW_WORK)/logs $(FLOW_WORK)/reports $(FLOW_WORK)/objects && cp -r rtl flow $(FLOW_WORK)/
+FLOW_OUT = $(BUILD)/$(1)/$(BLOCK)
+FLOW_CHECK_BLOCK = @test -f flow/blocks/$(BLOCK).mk \
+  || { echo "no flow settings for BLOCK=$(BLOCK); blocks: $(FLOW_BLOCKS)" >&2; exit 1; }
 
 # Synthesis and floorplan, with a report of cells, area and worst paths.
 synth:
-	mkdir -p $(BUILD)/synth
+	$(FLOW_CHECK_BLOCK)
+	mkdir -p $(call FLOW_OUT,synth)
 	$(FLOW_COPY)
-	$(FLOW_MAKE) floorplan > $(CURDIR)/$(BUILD)/synth/flow.log 2>&1 \
-	  || { tail -40 $(BUILD)/synth/flow.log; exit 1; }
+	$(FLOW_MAKE) floorplan > $(CURDIR)/$(call FLOW_OUT,synth)/flow.log 2>&1 \
+	  || { tail -40 $(CURDIR)/$(call FLOW_OUT,synth)/flow.log; exit 1; }
 	$(FLOW_MAKE) ELVER_REPORT_STAGE=floorplan RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
-	  > $(CURDIR)/$(BUILD)/synth/report.log 2>&1 || { tail -40 $(BUILD)/synth/report.log; exit 1; }
-	sed -n '/^=== elver report/,$$p' $(BUILD)/synth/report.log | tee $(BUILD)/synth/report.txt
-	grep -q '^=== elver report end' $(BUILD)/synth/report.txt
+	  > $(CURDIR)/$(call FLOW_OUT,synth)/report.log 2>&1 || { tail -40 $(CURDIR)/$(call FLOW_OUT,synth)/report.log; exit 1; }
+	sed -n '/^=== elver report/,$$p' $(call FLOW_OUT,synth)/report.log | tee $(call FLOW_OUT,synth)/report.txt
+	grep -q '^=== elver report end' $(call FLOW_OUT,synth)/report.txt
 
 # The whole flow through detailed routing and the final report; passes when
 # flow/report.tcl finds every net routed, no router DRC violation and no
-# negative setup or hold slack at either corner, then runs the gate-level
-# test on the routed netlist.
+# negative setup or hold slack at either corner. For elver_top it then runs
+# the gate-level test on the routed netlist (the only block with a gate-level
+# bench).
 pnr:
-	mkdir -p $(BUILD)/pnr
+	$(FLOW_CHECK_BLOCK)
+	mkdir -p $(call FLOW_OUT,pnr)
 	$(FLOW_COPY)
-	$(FLOW_MAKE) finish > $(CURDIR)/$(BUILD)/pnr/flow.log 2>&1 \
-	  || { tail -40 $(BUILD)/pnr/flow.log; exit 1; }
+	$(FLOW_MAKE) finish > $(CURDIR)/$(call FLOW_OUT,pnr)/flow.log 2>&1 \
+	  || { tail -40 $(CURDIR)/$(call FLOW_OUT,pnr)/flow.log; exit 1; }
 	$(FLOW_MAKE) ELVER_REPORT_STAGE=final RUN_SCRIPT=$(FLOW_WORK)/flow/report.tcl run \
-	  > $(CURDIR)/$(BUILD)/pnr/report.log 2>&1 || { tail -40 $(BUILD)/pnr/report.log; exit 1; }
-	sed -n '/^=== elver report/,$$p' $(BUILD)/pnr/report.log | tee $(BUILD)/pnr/report.txt
-	grep -q '^=== elver report end: PASS' $(BUILD)/pnr/report.txt
-	$(MAKE) gls GLS_NETLIST=6_final.v
+	  > $(CURDIR)/$(call FLOW_OUT,pnr)/report.log 2>&1 || { tail -40 $(CURDIR)/$(call FLOW_OUT,pnr)/report.log; exit 1; }
+	sed -n '/^=== elver report/,$$p' $(call FLOW_OUT,pnr)/report.log | tee $(call FLOW_OUT,pnr)/report.txt
+	grep -q '^=== elver report end: PASS' $(call FLOW_OUT,pnr)/report.txt
+	$(if $(filter elver_top,$(BLOCK)),$(MAKE) gls GLS_NETLIST=6_final.v,@echo "no gate-level bench for $(BLOCK)")
 
 # Gate-level test from X: the C model writes the per-cycle stimulus and the
 # pins it expects (tests/gls/gls_trace.c); tests/gls/tb_gls.sv applies and
@@ -145,6 +156,7 @@ GLS_MODELS = $(GLS_STDCELL)/sg13g2_udp.v $(GLS_STDCELL)/sg13g2_stdcell.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_64x32_c2.v $(GLS_SRAM)/RM_IHPSG13_2P_64x22_c2.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v
 
+gls: BLOCK = elver_top
 gls:
 	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
 	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth or make pnr first" >&2; exit 1; }
@@ -185,5 +197,4 @@ drain-rate:
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test $(BUILD)/pnr $(BUILD)/gls \
 	  $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/drain_ver
-	rm -rf $(FLOW_WORK)/rtl $(FLOW_WORK)/flow $(FLOW_WORK)/results $(FLOW_WORK)/logs \
-	  $(FLOW_WORK)/reports $(FLOW_WORK)/objects
+	rm -rf $(foreach block,$(FLOW_BLOCKS),/tmp/elver_flow/$(block))

@@ -1,5 +1,5 @@
 # elver-seq timing: one 49.152 MHz core clock, delays on every other port.
-current_design elver_top
+current_design $::env(DESIGN_NAME)
 
 set clk_period 20.345
 create_clock -name core_clock -period $clk_period [get_ports clk_i]

@@ -114,23 +114,32 @@ foreach scene {slow fast} {
 }
 
 # The no-bubble fetch: program RAM read data through predecode to its own
-# read address.
-set prog_ram [get_cells -hierarchical -filter "ref_name == RM_IHPSG13_2P_64x32_c2" *]
-if { [llength $prog_ram] != 1 } {
-  puts "elver report error: no program memory macro"
+# read address, in the blocks that hold the sequencer core (ELVER_FETCH_PATH
+# from the block's flow settings; a block without the core has no such path).
+if { ![info exists ::env(ELVER_FETCH_PATH)] } {
+  puts "elver report error: ELVER_FETCH_PATH is not set by the block's flow settings"
   exit 1
 }
-set fetch [find_timing_paths -path_delay max -scenes slow \
-  -through [get_pins -of_objects $prog_ram -filter "name =~ B_DOUT*"] \
-  -to [get_pins -of_objects $prog_ram -filter "name =~ B_ADDR*"]]
-if { [llength $fetch] != 1 } {
-  puts "elver report error: no path from the program RAM's data to its read address"
-  exit 1
+if { $::env(ELVER_FETCH_PATH) } {
+  set prog_ram [get_cells -hierarchical -filter "ref_name == RM_IHPSG13_2P_64x32_c2" *]
+  if { [llength $prog_ram] != 1 } {
+    puts "elver report error: no program memory macro"
+    exit 1
+  }
+  set fetch [find_timing_paths -path_delay max -scenes slow \
+    -through [get_pins -of_objects $prog_ram -filter "name =~ B_DOUT*"] \
+    -to [get_pins -of_objects $prog_ram -filter "name =~ B_ADDR*"]]
+  if { [llength $fetch] != 1 } {
+    puts "elver report error: no path from the program RAM's data to its read address"
+    exit 1
+  }
+  set fetch [lindex $fetch 0]
+  puts "fetch path, program RAM B_DOUT to B_ADDR, slow corner: arrival\
+    [elver_ns [$fetch data_arrival_time]] ns, required [elver_ns [$fetch data_required_time]] ns,\
+    slack [elver_ns [$fetch slack]] ns"
+} else {
+  puts "fetch path: none, the block holds no sequencer core"
 }
-set fetch [lindex $fetch 0]
-puts "fetch path, program RAM B_DOUT to B_ADDR, slow corner: arrival\
-  [elver_ns [$fetch data_arrival_time]] ns, required [elver_ns [$fetch data_required_time]] ns,\
-  slack [elver_ns [$fetch slack]] ns"
 
 # Routing: signal nets with two or more terminals and no wire.
 set unrouted 0

@@ -1,0 +1,10 @@
+# The system top: the sequencer core with every companion block attached.
+ELVER_BLOCK := elver_sys_top
+ELVER_BLOCK_FILELIST := rtl/sys/sys.f
+export DESIGN_NICKNAME = elver_sys
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+include $(ELVER_HOME)/flow/macros.mk
+# The macros as in elver_top; the taller core leaves room for the companion
+# blocks' logic between the capture and program memories.
+export DIE_AREA = 0 0 1160 640
+export CORE_AREA = 20 20 1140 620
