@@ -30,6 +30,8 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module elver_jtag_top rtl/lint/verilator.vlt -f rtl/jtag/jtag.f
 	verilator --lint-only -Wall --top-module elver_sys_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
 	  -f rtl/sys/sys.f
+	verilator --lint-only -Wall --top-module elver_hkmon_top rtl/lint/verilator.vlt \
+	  -f rtl/hkmon/hkmon.f
 
 # The checkers are linted with the design they bind to.
 lint-slang:
@@ -38,6 +40,8 @@ lint-slang:
 	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f -f rtl/checkers/jtag_checkers.f
 	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
 	  -f rtl/checkers/jtag_checkers.f
+	slang --top elver_hkmon_top -Werror -f rtl/hkmon/hkmon.f \
+	  $(if $(wildcard rtl/checkers/hkmon_checkers.f),-f rtl/checkers/hkmon_checkers.f)
 
 # verible-verilog-format checks one file at a time; report every offender.
 lint-format:
@@ -70,6 +74,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab_drain.log -s rtl/lint/elab_drain.ys
 	yosys -q -l $(BUILD)/elab/elab_jtag.log -s rtl/lint/elab_jtag.ys
 	yosys -q -l $(BUILD)/elab/elab_sys.log -s rtl/lint/elab_sys.ys
+	yosys -q -l $(BUILD)/elab/elab_hkmon.log -s rtl/lint/elab_hkmon.ys
 
 # Line, branch and test-plan coverage of the RTL over the directed cases, a
 # subset of the random programs and every unit bench; fails below 90%.
