@@ -136,7 +136,8 @@ c has no effect.
 5. Registers
 ============
 
-APB window of 4 KB, word registers at PADDR[11:2]. Access types: RW read and
+APB window of 4 KB, word registers at PADDR[11:2]; PADDR[1:0] is ignored
+(0x001 .. 0x003 reach ALARM as 0x000 does). Access types: RW read and
 write; RO read only; W1C read, write one to clear; W1 write one for an
 action, reads 0.
 
@@ -188,8 +189,9 @@ B+0x1C CLEAR      W1   0x0        [0] LO_COUNT to 0, [1] HI_COUNT to 0,
 Every other offset is unmapped (PSLVERR), including 0x014 .. 0x0FC and
 0x180 .. 0xFFC. Unlisted bits read 0 and are ignored on write. LAST, MIN and
 MAX read as the raw 14-bit code (two's complement codes are not sign
-extended). The reset HIGH of 0x3FFF with the reset format (unsigned) and
-PERSIST 0 makes an enabled high limit never violate until it is written.
+extended). With the reset values (unsigned, LOW 0, HIGH 0x3FFF) no sample
+violates either limit, so a limit enabled before it is written raises
+nothing.
 
 APB timing
 ----------
