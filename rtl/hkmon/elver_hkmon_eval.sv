@@ -18,7 +18,7 @@ module elver_hkmon_eval
 
   // Both formats widen to one signed range, so one comparator serves both.
   function automatic logic signed [WIDE_W-1:0] widen(logic [SAMPLE_W-1:0] value, logic fmt_signed);
-    return fmt_signed ? {{2{value[SAMPLE_W-1]}}, value} : {2'b00, value};
+    return fmt_signed ? WIDE_W'($signed(value)) : WIDE_W'(value);
   endfunction
 
   assign sample = obs.payload[SAMPLE_W-1:0];

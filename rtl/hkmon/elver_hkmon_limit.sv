@@ -40,7 +40,7 @@ module elver_hkmon_limit
   // the hysteresis. Both operands lie in one 14-bit range, so neither the
   // difference nor the sum with HYST can leave WIDE_W bits.
   assign excess = IS_HIGH ? (sample_i - limit_i) : (limit_i - sample_i);
-  assign excess_hyst = excess + $signed({2'b00, hyst_i});
+  assign excess_hyst = excess + $signed(WIDE_W'(hyst_i));
   assign violates = sample_valid_i && (excess > 0);
   assign back_inside = excess_hyst <= 0;
   // RUN + 1 >= P, with P = persist + 1: also true when PERSIST was lowered
