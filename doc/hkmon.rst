@@ -406,6 +406,10 @@ on edge r+1; the clear in cycle r+2 takes the flag down on edge r+3, with
 * ``alarm_o`` and ``irq_o`` are levels from flops; ``stop_o`` is a pulse
   from a flop, so the core's external stop request is never held high
   (sequencer specification, section 17).
+* A stop is made at an onset only. A program started again while the
+  violation is still active is not stopped by it; the next onset (after the
+  violation has ended and P violating samples in a row came again) stops it.
+  A stop pulse while the sequencer is not running has no effect.
 
 ============================================ ==============================
 figure                                       value
