@@ -132,7 +132,8 @@ only while the state is DISARMED (in the setup phase of the write).
 
 PSLVERR is returned, and the write has no effect, for: an address not in the
 table (read or write); a write to an RO register; a write to an RWI register
-while the state is not DISARMED; a write of 0 to PERIOD. Reads of mapped
+while the state is not DISARMED; a write to PERIOD whose field [27:0] is 0
+(the bits above it are ignored). Reads of mapped
 registers never fail.
 
 ====== ============ ==== ============ =============================================
@@ -422,7 +423,7 @@ With P = PERIOD and T = TOLERANCE, in TRACKING:
    pulse    acc  <--- rejected --->  <-------- accepted ------->
    no pulse by r+P+T:                                    missed (edge r+P+T+1)
 
-PERIOD is at least 1 (a write of 0 is refused). The windows of successive
+PERIOD is at least 1 (a write whose field is 0 is refused). The windows of successive
 seconds do not overlap while 2T < P; with 2T >= P the rules above still
 apply as written.
 
