@@ -91,11 +91,11 @@ module elver_tsync_regs
         read_value[CONFIG_EDGE] = edge_q;
       end
       REG_STATUS: begin
-        read_value[STATUS_STATE_LSB+:2] = cfg.state;
-        read_value[STATUS_PRESET_PEND]  = preset_pend_q;
-        read_value[STATUS_DESYNC]       = cfg.desync;
-        read_value[STATUS_LEVEL]        = cfg.level;
-        read_value[STATUS_DRIFT_VALID]  = drift_valid_q;
+        read_value[STATUS_STATE_LSB+:$bits(ts_state_e)] = cfg.state;
+        read_value[STATUS_PRESET_PEND]                  = preset_pend_q;
+        read_value[STATUS_DESYNC]                       = cfg.desync;
+        read_value[STATUS_LEVEL]                        = cfg.level;
+        read_value[STATUS_DRIFT_VALID]                  = drift_valid_q;
       end
       REG_FILTER:     read_value[FILTER_W-1:0] = filter_q;
       REG_PERIOD:     read_value[PERIOD_W-1:0] = period_q;
