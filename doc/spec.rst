@@ -1172,8 +1172,10 @@ that of sections 6 and 8. ``elver_core`` sees *memory test* while either
 ``test_mode`` is high, and then:
 
 * RUN, WRITE_WORD and READ_WORD are refused with BUSY (section 12); RUN is
-  also refused in the cycle after memory test ends, while the idle prefetch
-  refreshes (as after a stop).
+  also refused in the two cycles after memory test ends (the first cycle with
+  both ``test_mode`` low and the next one), while the idle prefetch
+  refreshes: one cycle more than after a stop, because the read of word 0
+  can start only once the test port has left the program RAM's read port.
 * The fetch unit holds its written-word and ENDLOOP maps clear and its idle
   prefetch flushed, so after the test every word counts as unwritten: a RUN
   without a reload halts with UNWRITTEN at PC 0.
@@ -1181,7 +1183,8 @@ that of sections 6 and 8. ``elver_core`` sees *memory test* while either
   (``flush`` high, OVERFLOW and the dropped count kept) and takes no push.
 * A memory test controller starts only while the state is not RUNNING; a
   program write whose RAM write falls in the first cycle of memory test is
-  lost with the rest of the memory.
+  lost with the rest of the memory, and a program read whose RAM read falls
+  in it returns 0.
 
 A read of the address written on the same edge is undefined on the test port
 as on the functional one (section 15); a controller never does it.

@@ -57,14 +57,28 @@ module elver_cap_fifo_fv
 
   // Outputs that no property here reads; the instance stays complete.
   logic unused_outputs;
-  assign unused_outputs = ^{capr_bus.head_record, capr_bus.flush, cap_avail_o};
+  assign unused_outputs = ^{capr_bus.head_record, capr_bus.flush, cap_avail_o, mtest_bus.rdata};
+
+  elver_mtest_if #(
+      .AW(CAP_AW),
+      .DW(CAP_PHYS_W)
+  ) mtest_bus ();
+
+  // No memory test here.
+  assign mtest_bus.test_mode = 1'b0;
+  assign mtest_bus.we = 1'b0;
+  assign mtest_bus.waddr = '0;
+  assign mtest_bus.wdata = '0;
+  assign mtest_bus.raddr = '0;
 
   elver_cap_fifo u_cap_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push       (push_bus.sink),
       .capr       (capr_bus.fifo),
-      .cap_avail_o(cap_avail_o)
+      .cap_avail_o(cap_avail_o),
+      .mtest      (mtest_bus.ram),
+      .mem_test_i (1'b0)
   );
 
   // The pointers and the RAM ports, read by hierarchical reference: the

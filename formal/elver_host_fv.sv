@@ -66,6 +66,8 @@ module elver_host_fv
   assign time_bus.coarse        = time_coarse;
   assign time_bus.fine          = time_fine;
   assign time_bus.presc         = time_presc;
+  // No time-load port and no memory test here.
+  assign time_bus.port_loaded   = 1'b0;
   assign capr_bus.head_valid    = capr_head_valid;
   assign capr_bus.head_record   = capr_head_record;
   assign capr_bus.level         = capr_level;
@@ -119,6 +121,8 @@ module elver_host_fv
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .trig_i      (trig_i),
+      .ext_stop_i  (1'b0),
+      .mem_test_i  (1'b0),
       .instr       (instr_bus.exec),
       .ctrl        (ctrl_bus.core),
       .adc         (adc_bus.ctrl),

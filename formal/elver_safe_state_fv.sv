@@ -48,6 +48,8 @@ module elver_safe_state_fv
   assign time_bus.load        = 1'b0;
   assign time_bus.load_coarse = '0;
   assign time_bus.load_fine   = '0;
+  // No time-load port and no memory test here.
+  assign time_bus.port_loaded = 1'b0;
 
   // Outputs that no property here reads; the instances stay complete.
   logic unused_outputs;
@@ -55,12 +57,15 @@ module elver_safe_state_fv
       time_bus.load_fine, instr_bus.issue, instr_bus.flush, push_bus.push, push_bus.pair_first,
       push_bus.pair_second, push_bus.tag, push_bus.payload, ctrl_bus.run_ok, ctrl_bus.err_code,
       ctrl_bus.err_pc, ctrl_bus.fail_flag, ctrl_bus.late_flag, ctrl_bus.trig_timeout_flag,
-      ctrl_bus.fail_count, ctrl_bus.first_fail_valid, ctrl_bus.first_fail_pc, dac_bus.busy};
+      ctrl_bus.fail_count, ctrl_bus.first_fail_valid, ctrl_bus.first_fail_pc, dac_bus.busy,
+      ctrl_bus.mem_test};
 
   elver_seq_exec u_seq_exec (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .trig_i      (trig_i),
+      .ext_stop_i  (1'b0),
+      .mem_test_i  (1'b0),
       .instr       (instr_bus.exec),
       .ctrl        (ctrl_bus.core),
       .adc         (adc_bus.ctrl),

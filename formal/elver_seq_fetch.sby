@@ -8,7 +8,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang elver_pkg.sv elver_prog_if.sv elver_instr_if.sv elver_ram_1r1w.sv elver_seq_fetch.sv elver_seq_fetch_fv.sv --top elver_seq_fetch_fv
+read_slang elver_pkg.sv elver_prog_if.sv elver_instr_if.sv elver_mtest_if.sv elver_ram_1r1w.sv elver_seq_fetch.sv elver_seq_fetch_fv.sv --top elver_seq_fetch_fv
 prep -top elver_seq_fetch_fv
 flatten
 # The RAM read data is free on every read: any program memory contents.
@@ -19,6 +19,7 @@ opt_clean
 rtl/elver_pkg.sv
 rtl/elver_prog_if.sv
 rtl/elver_instr_if.sv
+rtl/elver_mtest_if.sv
 rtl/elver_ram_1r1w.sv
 rtl/elver_seq_fetch.sv
 formal/elver_seq_fetch_fv.sv

@@ -36,13 +36,27 @@ module elver_seq_fetch_fv
 
   // Outputs that no property here reads; the instance stays complete.
   logic unused_outputs;
-  assign unused_outputs = ^{prog_bus.rd_valid, prog_bus.rd_data, instr_bus.instr.field};
+  assign unused_outputs = ^{prog_bus.rd_valid, prog_bus.rd_data, instr_bus.instr.field, mtest_bus.rdata};
+
+  elver_mtest_if #(
+      .AW(PROG_AW),
+      .DW(PROG_PHYS_W)
+  ) mtest_bus ();
+
+  // No memory test here.
+  assign mtest_bus.test_mode = 1'b0;
+  assign mtest_bus.we = 1'b0;
+  assign mtest_bus.waddr = '0;
+  assign mtest_bus.wdata = '0;
+  assign mtest_bus.raddr = '0;
 
   elver_seq_fetch u_seq_fetch (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .prog  (prog_bus.mem),
-      .instr (instr_bus.fetch)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .prog      (prog_bus.mem),
+      .instr     (instr_bus.fetch),
+      .mtest     (mtest_bus.ram),
+      .mem_test_i(1'b0)
   );
 
   // ------------------------------------------------ execute stage model

@@ -1,6 +1,6 @@
 // Capture FIFO: CAP_DEPTH records in a synchronous RAM, drop-newest on full
 // with sticky overflow and dropped count, first-word-fall-through head with
-// speculative take, commit and rewind.
+// speculative take, commit and rewind; held empty during a memory test.
 module elver_cap_fifo
   import elver_pkg::*;
 (
@@ -8,7 +8,10 @@ module elver_cap_fifo
     input  logic              rst_ni,
            elver_push_if.sink push,
            elver_capr_if.fifo capr,
-    output logic              cap_avail_o
+    output logic              cap_avail_o,
+           elver_mtest_if.ram mtest,
+    // either memory of the core is under memory test
+    input  logic              mem_test_i
 );
 
   // Pointers carry one bit more than the address so that a full FIFO and an
@@ -32,6 +35,7 @@ module elver_cap_fifo
   logic               drop_pending_q;
   logic               pair_second_accept_q;
 
+  logic               clear;
   logic               commit_ok;
   logic               take_ok;
   logic [  PTR_W-1:0] level_free;
@@ -47,6 +51,10 @@ module elver_cap_fifo
   logic [  PTR_W-1:0] level_next;
   logic [  REC_W-1:0] write_record;
   logic [  REC_W-1:0] ram_rdata;
+
+  // A memory test owns the RAM: the FIFO is cleared in every cycle of it, as
+  // by CLEAR_FIFO, and keeps OVERFLOW and the dropped count.
+  assign clear       = capr.clear_fifo | mem_test_i;
 
   // A commit needs a taken record and a take needs a visible head, so the
   // pointer order cannot break whatever the reader does.
@@ -64,7 +72,7 @@ module elver_cap_fifo
   always_comb begin
     accept = 1'b0;
     drop   = 1'b0;
-    if (push.push && !capr.clear_fifo) begin
+    if (push.push && !clear) begin
       if (push.pair_first) begin
         accept = pair_fits;
         drop   = !pair_fits;
@@ -77,16 +85,14 @@ module elver_cap_fifo
     end
   end
 
-  assign wr_ptr_next = capr.clear_fifo ? '0 : wr_ptr_q + PTR_W'(accept);
-  assign cm_ptr_next = capr.clear_fifo ? '0 : cm_ptr_q + PTR_W'(commit_ok);
-  assign rd_ptr_next  = capr.clear_fifo ? '0 :
-                        capr.rewind     ? cm_ptr_next :
-                                          rd_ptr_q + PTR_W'(take_ok);
-  assign level_next = wr_ptr_next - cm_ptr_next;
+  assign wr_ptr_next  = clear ? '0 : wr_ptr_q + PTR_W'(accept);
+  assign cm_ptr_next  = clear ? '0 : cm_ptr_q + PTR_W'(commit_ok);
+  assign rd_ptr_next  = clear ? '0 : capr.rewind ? cm_ptr_next : rd_ptr_q + PTR_W'(take_ok);
+  assign level_next   = wr_ptr_next - cm_ptr_next;
 
   // Flags: a clear takes effect first, then the event of the same cycle.
   assign dropped_base = capr.clear_flags ? '0 : dropped_count_q;
-  assign drop_sum = {1'b0, dropped_base} + (push.pair_first ? PAIR_DROPS : ONE_DROP);
+  assign drop_sum     = {1'b0, dropped_base} + (push.pair_first ? PAIR_DROPS : ONE_DROP);
 
   assign write_record = {push.tag, 1'b1, drop_pending_q, 2'b00, push.payload};
 
@@ -112,15 +118,15 @@ module elver_cap_fifo
       // if it was written on an earlier edge, i.e. it lies below the
       // current write pointer. The one case in which the RAM reads the
       // address it writes on the same edge is therefore never valid.
-      head_valid_q         <= !capr.clear_fifo && (wr_ptr_q != rd_ptr_next);
+      head_valid_q         <= !clear && (wr_ptr_q != rd_ptr_next);
       overflow_q           <= (overflow_q && !capr.clear_flags) || drop;
-      pair_second_accept_q <= push.push && push.pair_first && pair_fits && !capr.clear_fifo;
+      pair_second_accept_q <= push.push && push.pair_first && pair_fits && !clear;
       if (drop) begin
         dropped_count_q <= drop_sum[COUNT_W] ? '1 : drop_sum[COUNT_W-1:0];
       end else begin
         dropped_count_q <= dropped_base;
       end
-      if (capr.clear_fifo) begin
+      if (clear) begin
         drop_pending_q <= 1'b0;
       end else if (drop) begin
         drop_pending_q <= 1'b1;
@@ -134,12 +140,18 @@ module elver_cap_fifo
       .DEPTH(CAP_DEPTH),
       .WIDTH(REC_W)
   ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (accept),
-      .waddr_i(wr_ptr_q[ADDR_W-1:0]),
-      .wdata_i(write_record),
-      .raddr_i(rd_ptr_next[ADDR_W-1:0]),
-      .rdata_o(ram_rdata)
+      .clk_i       (clk_i),
+      .we_i        (accept),
+      .waddr_i     (wr_ptr_q[ADDR_W-1:0]),
+      .wdata_i     (write_record),
+      .raddr_i     (rd_ptr_next[ADDR_W-1:0]),
+      .rdata_o     (ram_rdata),
+      .test_mode_i (mtest.test_mode),
+      .test_we_i   (mtest.we),
+      .test_waddr_i(mtest.waddr),
+      .test_wdata_i(mtest.wdata),
+      .test_raddr_i(mtest.raddr),
+      .test_rdata_o(mtest.rdata)
   );
 
   // The unwritten RAM is never reset; masking keeps an empty head known.
@@ -149,7 +161,7 @@ module elver_cap_fifo
   assign capr.overflow      = overflow_q;
   assign capr.dropped_count = dropped_count_q;
   assign capr.pending       = rd_ptr_q != cm_ptr_q;
-  assign capr.flush         = capr.clear_fifo;
+  assign capr.flush         = clear;
   assign cap_avail_o        = cap_avail_q;
 
 endmodule

@@ -1,6 +1,7 @@
 // elver-seq core: every sequencer unit but the transport front end. The
-// command byte port and the capture drain read port are interface ports;
-// elver_top and the system top instantiate it. Wiring only.
+// command byte port, the capture drain read port and the companion hooks
+// (push observation, external stop, time load, memory test) are interface
+// ports; elver_top and the system top instantiate it. Wiring only.
 module elver_core
   import elver_pkg::*;
 #(
@@ -9,32 +10,38 @@ module elver_core
     parameter int unsigned DAC_DIV_P = DAC_DIV,
     parameter int unsigned FINE_DIV_P = FINE_DIV
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // host command byte port, driven by a transport front end
-           elver_cmd_if.host                 cmd,
+           elver_cmd_if.host                   cmd,
     // capture drain read port and its owner request (0 host, 1 drain)
-           elver_capr_if.fifo                drain,
-    input  logic                             drain_req_i,
-    output logic                             drain_owner_o,
+           elver_capr_if.fifo                  drain,
+    input  logic                               drain_req_i,
+    output logic                               drain_owner_o,
     // trigger
-    input  logic                             trig_i,
+    input  logic                               trig_i,
     // ADC bus
-    input  logic              [SAMPLE_W-1:0] adc_data_i,
-    output logic              [  NUM_CH-1:0] adc_oeb_ch_no,
-    output logic                             adc_oeb_hk_no,
-    output logic              [         1:0] adc_hk_sel_o,
-    output logic                             adc_smpclk_o,
+    input  logic                [SAMPLE_W-1:0] adc_data_i,
+    output logic                [  NUM_CH-1:0] adc_oeb_ch_no,
+    output logic                               adc_oeb_hk_no,
+    output logic                [         1:0] adc_hk_sel_o,
+    output logic                               adc_smpclk_o,
     // calibration DAC
-    output logic                             dac_sdo_o,
-    output logic                             dac_sck_o,
-    output logic                             dac_sync_no,
-    output logic                             dac_cal_en_o,
+    output logic                               dac_sdo_o,
+    output logic                               dac_sck_o,
+    output logic                               dac_sync_no,
+    output logic                               dac_cal_en_o,
     // status
-    output logic                             running_o,
-    output logic                             error_o,
-    output logic                             fail_o,
-    output logic                             cap_avail_o
+    output logic                               running_o,
+    output logic                               error_o,
+    output logic                               fail_o,
+    output logic                               cap_avail_o,
+    // companion hooks (specification, section 17)
+           elver_push_if.src                   push_obs,
+    input  logic                               ext_stop_i,
+           elver_tload_if.tbase                tload,
+           elver_mtest_if.ram                  mtest_prog,
+           elver_mtest_if.ram                  mtest_cap
 );
 
   elver_prog_if prog_bus ();
@@ -47,6 +54,19 @@ module elver_core
   // FIFO side of the owner switch, and the host streamer's side.
   elver_capr_if capr_bus ();
   elver_capr_if host_capr_bus ();
+  // Memory test of either memory: the rules of both memories' owners and
+  // the host's refusals follow it.
+  logic mem_test;
+
+  assign mem_test = mtest_prog.test_mode | mtest_cap.test_mode;
+
+  // The observation port is a copy of exec's push: an observer can neither
+  // stall nor alter it.
+  assign push_obs.push = push_bus.push;
+  assign push_obs.pair_first = push_bus.pair_first;
+  assign push_obs.pair_second = push_bus.pair_second;
+  assign push_obs.tag = push_bus.tag;
+  assign push_obs.payload = push_bus.payload;
 
   elver_host_ctrl u_host_ctrl (
       .clk_i (clk_i),
@@ -72,10 +92,12 @@ module elver_core
   elver_seq_fetch #(
       .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P)
   ) u_seq_fetch (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .prog  (prog_bus.mem),
-      .instr (instr_bus.fetch)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .prog      (prog_bus.mem),
+      .instr     (instr_bus.fetch),
+      .mtest     (mtest_prog),
+      .mem_test_i(mem_test)
   );
 
   elver_seq_exec #(
@@ -86,6 +108,8 @@ module elver_core
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .trig_i      (trig_i),
+      .ext_stop_i  (ext_stop_i),
+      .mem_test_i  (mem_test),
       .instr       (instr_bus.exec),
       .ctrl        (ctrl_bus.core),
       .adc         (adc_bus.ctrl),
@@ -128,7 +152,8 @@ module elver_core
   ) u_timebase (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .tbase (time_bus.src)
+      .tbase (time_bus.src),
+      .tload (tload)
   );
 
   elver_cap_fifo u_cap_fifo (
@@ -136,7 +161,9 @@ module elver_core
       .rst_ni     (rst_ni),
       .push       (push_bus.sink),
       .capr       (capr_bus.fifo),
-      .cap_avail_o(cap_avail_o)
+      .cap_avail_o(cap_avail_o),
+      .mtest      (mtest_cap),
+      .mem_test_i (mem_test)
   );
 
 endmodule

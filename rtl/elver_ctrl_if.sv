@@ -6,7 +6,12 @@ interface elver_ctrl_if;
   logic                 abort;
   logic                 clear_flags;
   // Core to host, all registers.
-  logic                 run_ok;  // not RUNNING and not the cycle after a stop edge
+  // Not RUNNING, not the cycle after a stop edge, not under memory test nor
+  // in the two cycles after it.
+  logic                 run_ok;
+  // Either memory is under memory test (from the test controller's flops):
+  // RUN, WRITE_WORD and READ_WORD are refused with BUSY.
+  logic                 mem_test;
   state_e               state;
   err_e                 err_code;
   logic   [   PC_W-1:0] err_pc;
@@ -22,6 +27,7 @@ interface elver_ctrl_if;
       output abort,
       output clear_flags,
       input run_ok,
+      input mem_test,
       input state,
       input err_code,
       input err_pc,
@@ -38,6 +44,7 @@ interface elver_ctrl_if;
       input abort,
       input clear_flags,
       output run_ok,
+      output mem_test,
       output state,
       output err_code,
       output err_pc,

@@ -82,6 +82,7 @@ module elver_host_ctrl
   logic                 write_act;
   logic                 time_act;
   logic                 running;
+  logic                 prog_blocked;
   logic                 read_addr_bad;
   logic                 write_addr_bad;
   logic                 read_go;
@@ -136,6 +137,8 @@ module elver_host_ctrl
   end
 
   assign running = (ctrl.state == ST_RUNNING);
+  // The program memory belongs to the running program or to a memory test.
+  assign prog_blocked = running | ctrl.mem_test;
 
   // Payload bytes of a command still waiting for its acting byte.
   assign pay_byte = cmd.rx_valid & (pend_write_q | pend_read_q | pend_time_q);
@@ -149,8 +152,8 @@ module elver_host_ctrl
   assign read_addr_bad = (32'(cmd.rx_byte) >= PROG_DEPTH);
   assign write_addr_bad = (32'(write_addr_byte) >= PROG_DEPTH);
   // A refusal while running takes precedence over the address check.
-  assign read_go = read_act & ~running & ~read_addr_bad;
-  assign write_go = write_act & ~running & ~write_addr_bad;
+  assign read_go = read_act & ~prog_blocked & ~read_addr_bad;
+  assign write_go = write_act & ~prog_blocked & ~write_addr_bad;
 
   assign frame_done = cmd.frame_end | cmd.frame_error;
   // Whether a multi-byte command is still incomplete once this cycle's byte
@@ -163,14 +166,15 @@ module elver_host_ctrl
                        | cmd_load_time;
 
   assign framing_set = cmd.frame_error | (cmd.frame_end & pending_after);
-  assign busy_set = (cmd_run & ~ctrl.run_ok) | ((read_act | write_act) & running);
+  assign busy_set = (cmd_run & (~ctrl.run_ok | ctrl.mem_test))
+                  | ((read_act | write_act) & prog_blocked);
   assign bad_cmd_set = (cmd_byte & ~cmd_known)
-                     | (read_act & ~running & read_addr_bad)
-                     | (write_act & ~running & write_addr_bad);
+                     | (read_act & ~prog_blocked & read_addr_bad)
+                     | (write_act & ~prog_blocked & write_addr_bad);
 
   // Run control is combinational in the byte cycle: instruction 0 issues on
   // the next edge, with no register between the SPI byte and the issue.
-  assign ctrl.run = cmd_run & ctrl.run_ok;
+  assign ctrl.run = cmd_run & ctrl.run_ok & ~ctrl.mem_test;
   assign ctrl.abort = cmd_abort;
   assign ctrl.clear_flags = cmd_clear_flags;
   assign capr.clear_flags = cmd_clear_flags;

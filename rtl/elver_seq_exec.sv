@@ -1,7 +1,7 @@
 // Execute stage (X): issues the predecoded D word, holds every instruction
 // for its fixed cycle count, and owns the run state, the run-scoped flags and
-// counters, CAL_EN, the error halt, the safe-state request and the only
-// capture FIFO push.
+// counters, CAL_EN, the error halt, the safe-state request (ABORT and the
+// external stop request) and the only capture FIFO push.
 module elver_seq_exec
   import elver_pkg::*;
 #(
@@ -12,6 +12,10 @@ module elver_seq_exec
     input logic clk_i,
     input logic rst_ni,
     input logic trig_i,
+    // external stop request of a companion block, acting as ABORT
+    input logic ext_stop_i,
+    // either memory is under memory test: RUN is refused
+    input logic mem_test_i,
     elver_instr_if.exec instr,
     elver_ctrl_if.core ctrl,
     elver_adc_if.ctrl adc,
@@ -43,6 +47,7 @@ module elver_seq_exec
   logic                  running_q;
   logic                  error_q;
   logic                  run_ok_q;
+  logic                  mem_test_prev_q;
   err_e                  err_code_q;
   logic   [    PC_W-1:0] err_pc_q;
   logic                  cal_en_q;
@@ -61,6 +66,8 @@ module elver_seq_exec
   logic                  run_start;
   logic                  at_boundary;
   logic                  abort_stop;
+  logic                  ext_stop;
+  logic                  kill_stop;
   logic                  d_fault;
   logic                  d_halt;
   logic                  fault_stop;
@@ -147,6 +154,9 @@ module elver_seq_exec
   assign run_start = ctrl.run & run_ok_q;
   assign at_boundary = run_start | (running_q & x_last);
   assign abort_stop = running_q & ctrl.abort;
+  // The external stop request acts as ABORT; an ABORT of the same cycle wins.
+  assign ext_stop = running_q & ext_stop_i & ~ctrl.abort;
+  assign kill_stop = abort_stop | ext_stop;
 
   // RUN selects no source, so a SAMPLE as instruction 0 has none.
   assign d_fault = instr.valid & ((d_word.err != ERR_NONE) |
@@ -156,18 +166,20 @@ module elver_seq_exec
   assign d_err_code = (d_word.err != ERR_NONE) ? d_word.err : ERR_NO_SOURCE;
 
   // ABORT wins over a HALT or an error halt decided in the same cycle.
-  assign fault_stop = at_boundary & d_fault & ~abort_stop;
-  assign halt_stop = at_boundary & d_halt & ~abort_stop;
-  assign stop = abort_stop | fault_stop | halt_stop;
-  assign issue = at_boundary & instr.valid & ~d_fault & ~d_halt & ~abort_stop;
+  assign fault_stop = at_boundary & d_fault & ~kill_stop;
+  assign halt_stop = at_boundary & d_halt & ~kill_stop;
+  assign stop = kill_stop | fault_stop | halt_stop;
+  assign issue = at_boundary & instr.valid & ~d_fault & ~d_halt & ~kill_stop;
   // An empty D at an issue point holds X idle for a cycle; the fetch unit
   // guarantees that this never happens while running.
-  assign bubble = at_boundary & ~instr.valid & ~abort_stop;
+  assign bubble = at_boundary & ~instr.valid & ~kill_stop;
 
   always_comb begin
     state_d = state_q;
     if (abort_stop) begin
       state_d = ST_ABORTED;
+    end else if (ext_stop) begin
+      state_d = ST_STOPPED;
     end else if (fault_stop) begin
       state_d = ST_ERROR;
     end else if (halt_stop) begin
@@ -229,7 +241,10 @@ module elver_seq_exec
   // ------------------------------------------------------ compare and flags
   assign cmp_fail = (last_sample_q < cmp_lo_q) | (last_sample_q > x_field_q[SAMPLE_W-1:0]);
   assign fail_event = running_q & (x_op_q == OP_CMPW_HI) & cmp_fail;
-  assign late_event = running_q & (x_op_q == OP_WAIT_TIME) & x_first_q & time_reached & ~time_equal;
+  // Past the target at issue, or jumped past it by a time-load port load on
+  // the edge that began this cycle (a host load is never LATE).
+  assign late_event = running_q & (x_op_q == OP_WAIT_TIME) &
+                      (x_first_q | tbase.port_loaded) & time_reached & ~time_equal;
   assign timeout_event = running_q & (x_op_q == OP_WAIT_TRIG) & cnt_one & ~trig_rise;
 
   // Clear first, then the event of the same cycle.
@@ -244,6 +259,7 @@ module elver_seq_exec
       running_q <= 1'b0;
       error_q <= 1'b0;
       run_ok_q <= 1'b0;
+      mem_test_prev_q <= 1'b0;
       err_code_q <= ERR_NONE;
       err_pc_q <= '0;
       cal_en_q <= 1'b0;
@@ -260,11 +276,14 @@ module elver_seq_exec
       first_fail_valid_q <= 1'b0;
       first_fail_pc_q <= '0;
     end else begin
-      state_q   <= state_d;
+      state_q <= state_d;
       running_q <= (state_d == ST_RUNNING);
-      error_q   <= (state_d == ST_ERROR);
-      // Fetch refreshes its idle prefetch in the cycle after a stop edge.
-      run_ok_q  <= ~run_start & ~running_q;
+      error_q <= (state_d == ST_ERROR);
+      // Fetch refreshes its idle prefetch in the cycle after a stop edge,
+      // and in the two cycles after a memory test, whose last cycle leaves
+      // the program RAM's read port to the test port.
+      run_ok_q <= ~run_start & ~running_q & ~mem_test_i & ~mem_test_prev_q;
+      mem_test_prev_q <= mem_test_i;
 
       if (run_start) begin
         err_code_q <= ERR_NONE;
@@ -343,6 +362,7 @@ module elver_seq_exec
 
   // ------------------------------------------------------------- outputs
   assign ctrl.run_ok = run_ok_q;
+  assign ctrl.mem_test = mem_test_i;
   assign ctrl.state = state_q;
   assign ctrl.err_code = err_code_q;
   assign ctrl.err_pc = err_pc_q;

@@ -1,6 +1,7 @@
 // elver-seq fetch unit: program memory with written-word and ENDLOOP maps,
 // the F and D stages, predecode and predecode errors, the two-level loop
-// stack with ENDLOOP folding and LOOP-0 skip, and the idle prefetch.
+// stack with ENDLOOP folding and LOOP-0 skip, the idle prefetch, and the
+// program RAM's memory test port.
 module elver_seq_fetch
   import elver_pkg::*;
 #(
@@ -9,7 +10,10 @@ module elver_seq_fetch
     input logic                clk_i,
     input logic                rst_ni,
           elver_prog_if.mem    prog,
-          elver_instr_if.fetch instr
+          elver_instr_if.fetch instr,
+          elver_mtest_if.ram   mtest,
+    // either memory of the core is under memory test
+    input logic                mem_test_i
 );
 
   // Pipeline and skid buffer.
@@ -83,16 +87,28 @@ module elver_seq_fetch
       .DEPTH(PROG_DEPTH),
       .WIDTH(PROG_WIDTH)
   ) u_prog_ram (
-      .clk_i  (clk_i),
-      .we_i   (prog.wr_en),
-      .waddr_i(prog.wr_addr),
-      .wdata_i(prog.wr_data),
-      .raddr_i(read_pc[PROG_AW-1:0]),
-      .rdata_o(ram_rdata)
+      .clk_i       (clk_i),
+      .we_i        (prog.wr_en),
+      .waddr_i     (prog.wr_addr),
+      .wdata_i     (prog.wr_data),
+      .raddr_i     (read_pc[PROG_AW-1:0]),
+      .rdata_o     (ram_rdata),
+      .test_mode_i (mtest.test_mode),
+      .test_we_i   (mtest.we),
+      .test_waddr_i(mtest.waddr),
+      .test_wdata_i(mtest.wdata),
+      .test_raddr_i(mtest.raddr),
+      .test_rdata_o(mtest.rdata)
   );
 
+  // A memory test overwrites the program: the maps stay clear, so that every
+  // word counts as unwritten afterwards. The clear wins over a program write
+  // in the first cycle of the test, whose RAM write the test port takes.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      written_q <= '0;
+      endloop_q <= '0;
+    end else if (mem_test_i) begin
       written_q <= '0;
       endloop_q <= '0;
     end else if (prog.wr_en) begin
@@ -294,7 +310,9 @@ module elver_seq_fetch
   // --------------------------------------------------- flow control
   // Restart at PC 0: a flush restarts in its own cycle, so that word 0 is
   // read on the stop edge; reset, a program write and a host read restart
-  // one cycle later, after the RAM and the maps have taken the write.
+  // one cycle later, after the RAM and the maps have taken the write. A
+  // memory test keeps everything dropped and restarts in the cycle after its
+  // last one, when the read port is the fetch unit's again.
   logic            host_access;
   logic            drop;
   logic            start;
@@ -304,8 +322,8 @@ module elver_seq_fetch
   logic [PC_W-1:0] npc_d;
 
   assign host_access = prog.wr_en || prog.rd_req;
-  assign drop = instr.flush || restart_q || host_access;
-  assign start = (instr.flush || restart_q) && !host_access;
+  assign drop = instr.flush || restart_q || host_access || mem_test_i;
+  assign start = (instr.flush || restart_q) && !host_access && !mem_test_i;
   assign consume = instr.issue && d_valid_q;
   assign held_after = 2'(d_valid_q) + 2'(p_valid_q) + 2'(fly_valid_q) - 2'(consume);
   assign read_go = held_after <= 2'd1;
@@ -329,10 +347,12 @@ module elver_seq_fetch
       fly_written_q <= 1'b0;
       npc_q         <= PC_START;
     end else begin
-      restart_q     <= host_access;
+      restart_q     <= host_access || mem_test_i;
       fly_valid_q   <= drop ? start : read_go;
       fly_pc_q      <= read_pc;
-      fly_written_q <= !read_pc[PROG_AW] && written_q[read_pc[PROG_AW-1:0]];
+      // A word read while the test port owns the RAM is the test's, never a
+      // program word: a host read then returns zero.
+      fly_written_q <= !mem_test_i && !read_pc[PROG_AW] && written_q[read_pc[PROG_AW-1:0]];
       npc_q         <= npc_d;
     end
   end

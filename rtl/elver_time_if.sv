@@ -9,11 +9,15 @@ interface elver_time_if;
   logic                load;
   logic [COARSE_W-1:0] load_coarse;
   logic [  FINE_W-1:0] load_fine;
+  // The time-load port's load (not the host's) took effect on the edge that
+  // began this cycle: exec flags a WAIT_TIME that it jumps past as LATE.
+  logic                port_loaded;
 
   modport src(
       output coarse,
       output fine,
       output presc,
+      output port_loaded,
       input load,
       input load_coarse,
       input load_fine
@@ -28,5 +32,5 @@ interface elver_time_if;
       output load_fine
   );
 
-  modport user(input coarse, input fine, input presc);
+  modport user(input coarse, input fine, input presc, input port_loaded);
 endinterface

@@ -1,5 +1,6 @@
 // elver-seq top level: the SPI slave front end and the sequencer core, with
-// flat ports. The capture drain port is unused here: the host owns the FIFO.
+// flat ports. The capture drain port is unused here: the host owns the FIFO;
+// the companion hooks are tied off.
 module elver_top
   import elver_pkg::*;
 #(
@@ -39,6 +40,16 @@ module elver_top
   elver_cmd_if cmd_bus ();
   elver_capr_if drain_bus ();
   logic drain_owner;
+  elver_push_if push_obs_bus ();
+  elver_tload_if tload_bus ();
+  elver_mtest_if #(
+      .AW(PROG_AW),
+      .DW(PROG_PHYS_W)
+  ) mtest_prog_bus ();
+  elver_mtest_if #(
+      .AW(CAP_AW),
+      .DW(CAP_PHYS_W)
+  ) mtest_cap_bus ();
 
   // No drain engine: its read handshakes stay idle and the host keeps the
   // FIFO; the owner output and the drain-side head are unused.
@@ -47,6 +58,22 @@ module elver_top
   assign drain_bus.rewind = 1'b0;
   assign drain_bus.clear_fifo = 1'b0;
   assign drain_bus.clear_flags = 1'b0;
+
+  // No companion block: no time load and no memory test; the observed push,
+  // the time registers and the test read data are unused.
+  assign tload_bus.load = 1'b0;
+  assign tload_bus.load_coarse = '0;
+  assign tload_bus.load_fine = '0;
+  assign mtest_prog_bus.test_mode = 1'b0;
+  assign mtest_prog_bus.we = 1'b0;
+  assign mtest_prog_bus.waddr = '0;
+  assign mtest_prog_bus.wdata = '0;
+  assign mtest_prog_bus.raddr = '0;
+  assign mtest_cap_bus.test_mode = 1'b0;
+  assign mtest_cap_bus.we = 1'b0;
+  assign mtest_cap_bus.waddr = '0;
+  assign mtest_cap_bus.wdata = '0;
+  assign mtest_cap_bus.raddr = '0;
 
   elver_spi_slave u_spi_slave (
       .clk_i        (clk_i),
@@ -84,7 +111,12 @@ module elver_top
       .running_o    (running_o),
       .error_o      (error_o),
       .fail_o       (fail_o),
-      .cap_avail_o  (cap_avail_o)
+      .cap_avail_o  (cap_avail_o),
+      .push_obs     (push_obs_bus.src),
+      .ext_stop_i   (1'b0),
+      .tload        (tload_bus.tbase),
+      .mtest_prog   (mtest_prog_bus.ram),
+      .mtest_cap    (mtest_cap_bus.ram)
   );
 
 endmodule

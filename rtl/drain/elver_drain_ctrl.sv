@@ -74,6 +74,7 @@ module elver_drain_ctrl
   logic        [  IDX_W-1:0] wr_sum;
   logic        [ENTRY_W-1:0] buf_wdata;
   logic        [ENTRY_W-1:0] buf_rdata;
+  logic        [ENTRY_W-1:0] buf_test_rdata;
 
   // Ring arithmetic: capacity 8N records, level, free records, and the
   // records left to the next 64-byte boundary.
@@ -265,7 +266,14 @@ module elver_drain_ctrl
       .waddr_i(fill_q[BUF_AW-1:0]),
       .wdata_i(buf_wdata),
       .raddr_i(xfer.rd_beat[BEAT_W-1:1]),
-      .rdata_o(buf_rdata)
+      .rdata_o(buf_rdata),
+      // The burst buffer is a flop array that no memory test reaches.
+      .test_mode_i(1'b0),
+      .test_we_i(1'b0),
+      .test_waddr_i('0),
+      .test_wdata_i('0),
+      .test_raddr_i('0),
+      .test_rdata_o(buf_test_rdata)
   );
 
   assign xfer.start = start;

@@ -18,7 +18,19 @@ lint_off -rule SYMRSVDWORD -file "*/elver_ctrl_if.sv" -match "*'abort'*"
 lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'drain_owner'*"
 
 // SRAM macro build (ELVER_SRAM_MACROS) of the RAM wrapper: the macros' port
-// A only writes, so its data output never changes, and the read data of the
-// padding bits above WIDTH holds nothing; both are left unread on purpose.
+// A only writes, so its data output never changes; it is left unread on
+// purpose.
 lint_off -rule UNUSEDSIGNAL -file "*/elver_ram_1r1w.sv" -match "*'write_port_dout'*"
-lint_off -rule UNUSEDSIGNAL -file "*/elver_ram_1r1w.sv" -match "*'rdata_padded'*"
+
+// Companion hooks of the core tied off (elver_top, and the system top for the
+// hooks whose companion is not attached yet): nothing reads the time-load
+// port's time registers and host-load flag or a memory test port's read data.
+lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'coarse'*"
+lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'fine'*"
+lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'presc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'host_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*/elver_mtest_if.sv" -match "*'rdata'*"
+
+// The system package holds the whole APB address map; the system top uses
+// the regions of the companions attached so far.
+lint_off -rule UNUSEDPARAM -file "*/elver_sys_pkg.sv"

@@ -124,6 +124,38 @@ module elver_sys_top
   assign drain_bus.clear_fifo  = 1'b0;
   assign drain_bus.clear_flags = 1'b0;
 
+  // ---------------------------------------------------------------------
+  // Core hooks (system page, section 6). The HK limit monitor, the time
+  // sync and the memory BIST are not attached yet: the push observation is
+  // unread, no time load and no memory test.
+  // ---------------------------------------------------------------------
+  elver_push_if push_obs_bus ();
+  elver_tload_if tload_bus ();
+  elver_mtest_if #(
+      .AW(PROG_AW),
+      .DW(PROG_PHYS_W)
+  ) mtest_prog_bus ();
+  elver_mtest_if #(
+      .AW(CAP_AW),
+      .DW(CAP_PHYS_W)
+  ) mtest_cap_bus ();
+  logic ext_stop;
+
+  assign ext_stop = 1'b0;
+  assign tload_bus.load = 1'b0;
+  assign tload_bus.load_coarse = '0;
+  assign tload_bus.load_fine = '0;
+  assign mtest_prog_bus.test_mode = 1'b0;
+  assign mtest_prog_bus.we = 1'b0;
+  assign mtest_prog_bus.waddr = '0;
+  assign mtest_prog_bus.wdata = '0;
+  assign mtest_prog_bus.raddr = '0;
+  assign mtest_cap_bus.test_mode = 1'b0;
+  assign mtest_cap_bus.we = 1'b0;
+  assign mtest_cap_bus.waddr = '0;
+  assign mtest_cap_bus.wdata = '0;
+  assign mtest_cap_bus.raddr = '0;
+
   elver_core #(
       .CONV_CYCLES_P  (CONV_CYCLES_P),
       .DAC_FRAME_LEN_P(DAC_FRAME_LEN_P),
@@ -149,7 +181,12 @@ module elver_sys_top
       .running_o    (running_o),
       .error_o      (error_o),
       .fail_o       (fail_o),
-      .cap_avail_o  (cap_avail_o)
+      .cap_avail_o  (cap_avail_o),
+      .push_obs     (push_obs_bus.src),
+      .ext_stop_i   (ext_stop),
+      .tload        (tload_bus.tbase),
+      .mtest_prog   (mtest_prog_bus.ram),
+      .mtest_cap    (mtest_cap_bus.ram)
   );
 
   elver_drain_top u_drain (

@@ -30,13 +30,26 @@ module tb_cap_fifo;
 
   elver_push_if push_bus ();
   elver_capr_if capr_bus ();
+  elver_mtest_if #(
+      .AW(CAP_AW),
+      .DW(CAP_PHYS_W)
+  ) mtest_bus ();
+
+  // No memory test in this bench.
+  assign mtest_bus.test_mode = 1'b0;
+  assign mtest_bus.we = 1'b0;
+  assign mtest_bus.waddr = '0;
+  assign mtest_bus.wdata = '0;
+  assign mtest_bus.raddr = '0;
 
   elver_cap_fifo dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .push       (push_bus.sink),
       .capr       (capr_bus.fifo),
-      .cap_avail_o(cap_avail)
+      .cap_avail_o(cap_avail),
+      .mtest      (mtest_bus.ram),
+      .mem_test_i (1'b0)
   );
 
   always #(CLK_HALF_PS) clk = ~clk;

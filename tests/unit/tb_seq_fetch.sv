@@ -35,12 +35,25 @@ module tb_seq_fetch;
 
   elver_prog_if prog_bus ();
   elver_instr_if instr_bus ();
+  elver_mtest_if #(
+      .AW(PROG_AW),
+      .DW(PROG_PHYS_W)
+  ) mtest_bus ();
+
+  // No memory test in this bench.
+  assign mtest_bus.test_mode = 1'b0;
+  assign mtest_bus.we = 1'b0;
+  assign mtest_bus.waddr = '0;
+  assign mtest_bus.wdata = '0;
+  assign mtest_bus.raddr = '0;
 
   elver_seq_fetch dut (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .prog  (prog_bus.mem),
-      .instr (instr_bus.fetch)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .prog      (prog_bus.mem),
+      .instr     (instr_bus.fetch),
+      .mtest     (mtest_bus.ram),
+      .mem_test_i(1'b0)
   );
 
   always #(CLK_HALF_PS) clk = ~clk;

@@ -16,14 +16,21 @@ module tb_timebase_env
 );
 
   elver_time_if time_bus ();
+  elver_tload_if tload_bus ();
   logic rst_n;
+
+  // No time-load port load in this bench.
+  assign tload_bus.load = 1'b0;
+  assign tload_bus.load_coarse = '0;
+  assign tload_bus.load_fine = '0;
 
   elver_timebase #(
       .FINE_DIV_P(DIV)
   ) dut (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .tbase (time_bus.src)
+      .tbase (time_bus.src),
+      .tload (tload_bus.tbase)
   );
 
   // ------------------------------------------------------------ reference
