@@ -387,6 +387,28 @@ A refused frame:
 * it stays refused to its end even if the owner's frame ends first; a new
   frame from the former owner may then be granted while it continues.
 
+Cross-transport ABORT: the command byte of a refused frame (its first
+complete byte) is still looked at. When it is ABORT (0x31), ``abort_o``
+is high in its byte cycle; the system top drives the core's external stop
+request with it (system page, section 3), so a running program reaches the
+safe state on the next edge, state STOPPED (elver-seq specification,
+section 17), exactly as fast as an ABORT on the owning transport. Nothing
+else of the refusal changes: the byte acts as no command, 0xFF is sent and
+COLLISION is set. A later byte of a refused frame is payload and never
+raises ``abort_o``; neither does any byte of a granted frame (its ABORT
+reaches the host controller as usual).
+
+SPI owns the port; a JTAG frame starts in cycle s and is refused; its
+command byte 0x31 completes in cycle b::
+
+   cycle              s       s+1     ...     b       b+1
+   jtag.frame_start   1       0       0       0       0
+   jtag.rx_valid      0       0       0       1       0
+   jtag.rx_byte                               0x31
+   abort_o            0       0       0       1       0
+   state              RUNNING RUNNING RUNNING RUNNING STOPPED
+   OEs, SYNC          ...     ...     ...     ...     safe
+
 Byte to send seen by each front end: the core's ``tx_byte`` while that front
 end owns the port or the port is free; 0xFF while the other front end owns
 it (from the cycle of its granted start to the cycle of its end) or while

@@ -1,17 +1,24 @@
 // Command-port arbiter: the SPI and JTAG front ends share one host command
 // port. The first frame to start owns the port until it ends; a frame
-// started on the other transport meanwhile is refused. SPI wins a tie.
+// started on the other transport meanwhile is refused, but its ABORT command
+// byte still stops the sequencer (abort_o). SPI wins a tie.
 module elver_cmd_arb (
-    input logic              clk_i,
-    input logic              rst_ni,
-          elver_cmd_if.host  spi,
-          elver_cmd_if.host  jtag,
-          elver_cmd_if.front core
+    input  logic              clk_i,
+    input  logic              rst_ni,
+           elver_cmd_if.host  spi,
+           elver_cmd_if.host  jtag,
+           elver_cmd_if.front core,
+    // cross-transport ABORT: to the core's external stop request
+    output logic              abort_o
 );
 
   // Every byte a refused frame sends: state field 7 is no run state, so a
   // host can tell it from a status summary.
   localparam logic [7:0] REFUSAL_BYTE = 8'hFF;
+  // The host command code of ABORT (sequencer specification, section 12),
+  // which a refused frame may still carry. The arbiter knows no other command
+  // and, like the front ends, does without the sequencer package.
+  localparam logic [7:0] ABORT_BYTE = 8'h31;
 
   typedef enum logic [1:0] {
     OWNER_NONE = 2'd0,
@@ -23,6 +30,9 @@ module elver_cmd_arb (
   owner_e owner_now;
   logic   spi_refused_q;
   logic   jtag_refused_q;
+  // A refused frame whose first complete byte, its command, is still to come.
+  logic   spi_cmd_due_q;
+  logic   jtag_cmd_due_q;
   logic   spi_grant;
   logic   jtag_grant;
   logic   spi_refuse;
@@ -87,6 +97,30 @@ module elver_cmd_arb (
       end
     end
   end
+
+  // Only the command byte of a refused frame counts: later bytes are payload.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      spi_cmd_due_q  <= 1'b0;
+      jtag_cmd_due_q <= 1'b0;
+    end else begin
+      if (spi_refuse) begin
+        spi_cmd_due_q <= 1'b1;
+      end else if (spi.rx_valid || spi.frame_end || spi.frame_error) begin
+        spi_cmd_due_q <= 1'b0;
+      end
+      if (jtag_refuse) begin
+        jtag_cmd_due_q <= 1'b1;
+      end else if (jtag.rx_valid || jtag.frame_end || jtag.frame_error) begin
+        jtag_cmd_due_q <= 1'b0;
+      end
+    end
+  end
+
+  // Combinational in the byte cycle, as the owner's ABORT is in the host
+  // controller: the safe state follows on the next edge.
+  assign abort_o = (spi_cmd_due_q & spi.rx_valid & (spi.rx_byte == ABORT_BYTE))
+                 | (jtag_cmd_due_q & jtag.rx_valid & (jtag.rx_byte == ABORT_BYTE));
 
   // A front end sends the refusal pattern while the other one owns the port
   // or while its own frame is refused; otherwise it sees the core's byte.

@@ -79,6 +79,8 @@ module elver_sys_top
   elver_cmd_if cmd_bus ();
   elver_cmd_if spi_cmd_bus ();
   elver_cmd_if jtag_cmd_bus ();
+  // ABORT command byte of a frame the arbiter refused (system page, 3).
+  logic cross_abort;
 
   elver_spi_slave u_spi_slave (
       .clk_i        (clk_i),
@@ -110,7 +112,8 @@ module elver_sys_top
       .rst_ni(rst_ni),
       .spi   (spi_cmd_bus.host),
       .jtag  (jtag_cmd_bus.host),
-      .core  (cmd_bus.front)
+      .core   (cmd_bus.front),
+      .abort_o(cross_abort)
   );
 
   // ---------------------------------------------------------------------
@@ -127,7 +130,9 @@ module elver_sys_top
   // ---------------------------------------------------------------------
   // Core hooks (system page, section 6). The HK limit monitor, the time
   // sync and the memory BIST are not attached yet: the push observation is
-  // unread, no time load and no memory test.
+  // unread, no time load and no memory test. The external stop request is
+  // the arbiter's cross-transport ABORT; the HK monitor's stop-on-alarm
+  // joins it in the OR below.
   // ---------------------------------------------------------------------
   elver_push_if push_obs_bus ();
   elver_tload_if tload_bus ();
@@ -141,7 +146,7 @@ module elver_sys_top
   ) mtest_cap_bus ();
   logic ext_stop;
 
-  assign ext_stop = 1'b0;
+  assign ext_stop = cross_abort;
   assign tload_bus.load = 1'b0;
   assign tload_bus.load_coarse = '0;
   assign tload_bus.load_fine = '0;

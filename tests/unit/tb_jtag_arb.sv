@@ -31,12 +31,16 @@ module tb_jtag_arb;
   elver_cmd_if jtag_bus ();
   elver_cmd_if core_bus ();
 
+  // The cross-transport ABORT output is not checked in this bench.
+  logic cross_abort;
+
   elver_cmd_arb u_dut (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .spi   (spi_bus.host),
-      .jtag  (jtag_bus.host),
-      .core  (core_bus.front)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .spi    (spi_bus.host),
+      .jtag   (jtag_bus.host),
+      .core   (core_bus.front),
+      .abort_o(cross_abort)
   );
 
   int unsigned cycle;
