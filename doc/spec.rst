@@ -1088,18 +1088,18 @@ Four hooks of ``elver_core`` let companion blocks attach without changing
 the sequencer. ``elver_top`` ties every one off, and then the block behaves
 exactly as sections 1 to 16 say. The system top (system page) connects them.
 
-=================== ================== ================================= =============
-hook                port of the core   direction and use                 tie-off
-=================== ================== ================================= =============
-push observation    ``push_obs``       out: every capture push           unconnected
+=================== ==================== ================================= =============
+hook                port of the core     direction and use                 tie-off
+=================== ==================== ================================= =============
+push observation    ``push_obs``         out: every capture push           unconnected
                     (``elver_push_if``)
-external stop       ``ext_stop_i``     in: stop a running program        0
-time load           ``tload``          in: load coarse and fine; out:    load 0
+external stop       ``ext_stop_i``       in: stop a running program        0
+time load           ``tload``            in: load coarse and fine; out:    load 0
                     (``elver_tload_if``) time registers, host load
-memory test         ``mtest_prog``,    in: memory test port of the       test mode 0
-                    ``mtest_cap``      program and capture memories
+memory test         ``mtest_prog``,      in: memory test port of the       test mode 0
+                    ``mtest_cap``        program and capture memories
                     (``elver_mtest_if``)
-=================== ================== ================================= =============
+=================== ==================== ================================= =============
 
 Push observation
 ----------------
