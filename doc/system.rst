@@ -126,17 +126,39 @@ engine specification, APB timing): word registers at PADDR[11:2], PREADY
 high exactly in the cycle after the setup phase, PSLVERR for an unused
 offset or an illegal write, PRDATA zero outside a read.
 
-=========== ================= ======================================== ==============
+============ ================= ======================================== ==============
 PADDR[15:12] region            slave                                    page
-=========== ================= ======================================== ==============
-0x0         0x0000 - 0x0FFF   drain engine (``elver_drain_regs``)      drain engine
-0x1         0x1000 - 0x1FFF   housekeeping limit monitor               HK monitor
-0x2         0x2000 - 0x2FFF   external time sync                       time sync
-0x3         0x3000 - 0x3FFF   March memory BIST                        memory BIST
-0x4 - 0xF   0x4000 - 0xFFFF   none: the decoder completes the access   --
-                              itself, PREADY in the cycle after the
-                              setup phase with PSLVERR, PRDATA 0
-=========== ================= ======================================== ==============
+============ ================= ======================================== ==============
+0x0          0x0000 - 0x0FFF   drain engine (``elver_drain_regs``)      drain engine
+0x1          0x1000 - 0x1FFF   housekeeping limit monitor               HK monitor
+0x2          0x2000 - 0x2FFF   external time sync                       time sync
+0x3          0x3000 - 0x3FFF   March memory BIST                        memory BIST
+0x4 - 0xF    0x4000 - 0xFFFF   none: the decoder completes the access   --
+                               itself, PREADY in the cycle after the
+                               setup phase with PSLVERR, PRDATA 0
+============ ================= ======================================== ==============
+
+The decoder gives each region its own PSEL and shares PENABLE, PWRITE,
+PADDR[11:0] and PWDATA. It notes, on the edge that ends a setup phase, which
+region took the access, and passes that region's PRDATA, PREADY and PSLVERR
+to the master until the access completes (PREADY high in an access phase),
+so a slave may add wait states; the other regions' responses never reach
+the master. The response pins are an AND-OR of flops: the slaves' response
+flops gated by the decoder's region flops, and the decoder's own
+flop for an access no slave takes; nothing runs from an input to them.
+``REGION_PRESENT_P`` marks the regions that have a slave; the system top
+attaches the drain engine at region 0 and, for now, no slave at regions 1 to
+3, whose accesses the decoder completes as for 0x4 to 0xF.
+
+An access to region 0x5 (no slave), setup phase in cycle s::
+
+   cycle      s        s+1      s+2
+   PSEL       1        1        0
+   PENABLE    0        1        0
+   PADDR      0x5xxx   0x5xxx   --
+   PREADY     0        1        0        the decoder's flop, edge s+1
+   PSLVERR    0        1        0
+   PRDATA     0        0        0
 
 6. Core hooks
 =============

@@ -1,10 +1,12 @@
 // elver-seq system top: the sequencer core with its companion blocks and
 // flat ports: the SPI and JTAG front ends on the command port through the
 // command-port arbiter, the AHB burst drain engine on the capture drain port
-// and owner switch. Wiring only.
+// and owner switch, and the APB address decoder in front of the register
+// slaves. Wiring only.
 module elver_sys_top
   import elver_pkg::*;
   import elver_drain_pkg::*;
+  import elver_sys_pkg::*;
 #(
     parameter int unsigned CONV_CYCLES_P = CONV_CYCLES,
     parameter int unsigned DAC_FRAME_LEN_P = DAC_FRAME_LEN,
@@ -12,63 +14,63 @@ module elver_sys_top
     parameter int unsigned FINE_DIV_P = FINE_DIV,
     parameter logic [elver_jtag_pkg::IDCODE_W-1:0] JTAG_IDCODE_P = elver_jtag_pkg::IDCODE_DEFAULT
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // SPI slave, mode 0
-    input  logic                spi_sck_i,
-    input  logic                spi_cs_ni,
-    input  logic                spi_mosi_i,
-    output logic                spi_miso_o,
-    output logic                spi_miso_oe_o,
+    input  logic                  spi_sck_i,
+    input  logic                  spi_cs_ni,
+    input  logic                  spi_mosi_i,
+    output logic                  spi_miso_o,
+    output logic                  spi_miso_oe_o,
     // JTAG TAP
-    input  logic                jtag_tck_i,
-    input  logic                jtag_tms_i,
-    input  logic                jtag_tdi_i,
-    input  logic                jtag_trst_ni,
-    output logic                jtag_tdo_o,
-    output logic                jtag_tdo_oe_o,
+    input  logic                  jtag_tck_i,
+    input  logic                  jtag_tms_i,
+    input  logic                  jtag_tdi_i,
+    input  logic                  jtag_trst_ni,
+    output logic                  jtag_tdo_o,
+    output logic                  jtag_tdo_oe_o,
     // trigger
-    input  logic                trig_i,
+    input  logic                  trig_i,
     // ADC bus
-    input  logic [SAMPLE_W-1:0] adc_data_i,
-    output logic [  NUM_CH-1:0] adc_oeb_ch_no,
-    output logic                adc_oeb_hk_no,
-    output logic [         1:0] adc_hk_sel_o,
-    output logic                adc_smpclk_o,
+    input  logic [  SAMPLE_W-1:0] adc_data_i,
+    output logic [    NUM_CH-1:0] adc_oeb_ch_no,
+    output logic                  adc_oeb_hk_no,
+    output logic [           1:0] adc_hk_sel_o,
+    output logic                  adc_smpclk_o,
     // calibration DAC
-    output logic                dac_sdo_o,
-    output logic                dac_sck_o,
-    output logic                dac_sync_no,
-    output logic                dac_cal_en_o,
+    output logic                  dac_sdo_o,
+    output logic                  dac_sck_o,
+    output logic                  dac_sync_no,
+    output logic                  dac_cal_en_o,
     // status
-    output logic                running_o,
-    output logic                error_o,
-    output logic                fail_o,
-    output logic                cap_avail_o,
+    output logic                  running_o,
+    output logic                  error_o,
+    output logic                  fail_o,
+    output logic                  cap_avail_o,
     // drain engine AHB master
-    output logic                ahb_hbusreq_o,
-    output logic                ahb_hlock_o,
-    input  logic                ahb_hgrant_i,
-    output logic [         1:0] ahb_htrans_o,
-    output logic [         2:0] ahb_hburst_o,
-    output logic [         2:0] ahb_hsize_o,
-    output logic [        31:0] ahb_haddr_o,
-    output logic                ahb_hwrite_o,
-    output logic [        31:0] ahb_hwdata_o,
-    output logic [         3:0] ahb_hprot_o,
-    input  logic                ahb_hready_i,
-    input  logic [         1:0] ahb_hresp_i,
-    // drain engine APB slave
-    input  logic                apb_psel_i,
-    input  logic                apb_penable_i,
-    input  logic                apb_pwrite_i,
-    input  logic [  APB_AW-1:0] apb_paddr_i,
-    input  logic [        31:0] apb_pwdata_i,
-    output logic [        31:0] apb_prdata_o,
-    output logic                apb_pready_o,
-    output logic                apb_pslverr_o,
+    output logic                  ahb_hbusreq_o,
+    output logic                  ahb_hlock_o,
+    input  logic                  ahb_hgrant_i,
+    output logic [           1:0] ahb_htrans_o,
+    output logic [           2:0] ahb_hburst_o,
+    output logic [           2:0] ahb_hsize_o,
+    output logic [          31:0] ahb_haddr_o,
+    output logic                  ahb_hwrite_o,
+    output logic [          31:0] ahb_hwdata_o,
+    output logic [           3:0] ahb_hprot_o,
+    input  logic                  ahb_hready_i,
+    input  logic [           1:0] ahb_hresp_i,
+    // system APB slave: the companions' register regions
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [SYS_APB_AW-1:0] apb_paddr_i,
+    input  logic [          31:0] apb_pwdata_i,
+    output logic [          31:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
     // drain engine interrupt
-    output logic                irq_o
+    output logic                  irq_o
 );
 
   // ---------------------------------------------------------------------
@@ -123,6 +125,59 @@ module elver_sys_top
   elver_capr_if drain_bus ();
   logic drain_req;
   logic drain_owner;
+  logic [WORD_W-1:0] drain_prdata;
+  logic drain_pready;
+  logic drain_pslverr;
+
+  // ---------------------------------------------------------------------
+  // APB address map (system page, section 5): the drain engine in region 0;
+  // the HK monitor, the time sync and the memory BIST (regions 1 to 3) are
+  // not attached yet, and the decoder answers their accesses with PSLVERR.
+  // ---------------------------------------------------------------------
+  localparam int unsigned DRAIN_SLAVE = int'(REGION_DRAIN);
+  localparam logic [APB_SLAVES-1:0] REGIONS_ATTACHED = APB_SLAVES'(1) << DRAIN_SLAVE;
+
+  logic [APB_SLAVES-1:0]             region_psel;
+  logic                              region_penable;
+  logic                              region_pwrite;
+  logic [ REGION_AW-1:0]             region_paddr;
+  logic [    WORD_W-1:0]             region_pwdata;
+  logic [APB_SLAVES-1:0][WORD_W-1:0] region_prdata;
+  logic [APB_SLAVES-1:0]             region_pready;
+  logic [APB_SLAVES-1:0]             region_pslverr;
+
+  // Regions with no slave answer nothing; the decoder ignores them.
+  always_comb begin
+    region_prdata = '0;
+    region_pready = '0;
+    region_pslverr = '0;
+    region_prdata[DRAIN_SLAVE] = drain_prdata;
+    region_pready[DRAIN_SLAVE] = drain_pready;
+    region_pslverr[DRAIN_SLAVE] = drain_pslverr;
+  end
+
+  elver_apb_dec #(
+      .REGION_PRESENT_P(REGIONS_ATTACHED)
+  ) u_apb_dec (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_psel_i   (apb_psel_i),
+      .apb_penable_i(apb_penable_i),
+      .apb_pwrite_i (apb_pwrite_i),
+      .apb_paddr_i  (apb_paddr_i),
+      .apb_pwdata_i (apb_pwdata_i),
+      .apb_prdata_o (apb_prdata_o),
+      .apb_pready_o (apb_pready_o),
+      .apb_pslverr_o(apb_pslverr_o),
+      .slv_psel_o   (region_psel),
+      .slv_penable_o(region_penable),
+      .slv_pwrite_o (region_pwrite),
+      .slv_paddr_o  (region_paddr),
+      .slv_pwdata_o (region_pwdata),
+      .slv_prdata_i (region_prdata),
+      .slv_pready_i (region_pready),
+      .slv_pslverr_i(region_pslverr)
+  );
 
   assign drain_bus.clear_fifo  = 1'b0;
   assign drain_bus.clear_flags = 1'b0;
@@ -131,8 +186,8 @@ module elver_sys_top
   // Core hooks (system page, section 6). The HK limit monitor, the time
   // sync and the memory BIST are not attached yet: the push observation is
   // unread, no time load and no memory test. The external stop request is
-  // the arbiter's cross-transport ABORT; the HK monitor's stop-on-alarm
-  // joins it in the OR below.
+  // the OR of the arbiter's cross-transport ABORT and the HK monitor's
+  // stop-on-alarm, which stays low until the monitor is attached.
   // ---------------------------------------------------------------------
   elver_push_if push_obs_bus ();
   elver_tload_if tload_bus ();
@@ -145,8 +200,10 @@ module elver_sys_top
       .DW(CAP_PHYS_W)
   ) mtest_cap_bus ();
   logic ext_stop;
+  logic hk_stop;
 
-  assign ext_stop = cross_abort;
+  assign hk_stop = 1'b0;
+  assign ext_stop = cross_abort | hk_stop;
   assign tload_bus.load = 1'b0;
   assign tload_bus.load_coarse = '0;
   assign tload_bus.load_fine = '0;
@@ -209,14 +266,14 @@ module elver_sys_top
       .ahb_hprot_o        (ahb_hprot_o),
       .ahb_hready_i       (ahb_hready_i),
       .ahb_hresp_i        (ahb_hresp_i),
-      .apb_psel_i         (apb_psel_i),
-      .apb_penable_i      (apb_penable_i),
-      .apb_pwrite_i       (apb_pwrite_i),
-      .apb_paddr_i        (apb_paddr_i),
-      .apb_pwdata_i       (apb_pwdata_i),
-      .apb_prdata_o       (apb_prdata_o),
-      .apb_pready_o       (apb_pready_o),
-      .apb_pslverr_o      (apb_pslverr_o),
+      .apb_psel_i         (region_psel[DRAIN_SLAVE]),
+      .apb_penable_i      (region_penable),
+      .apb_pwrite_i       (region_pwrite),
+      .apb_paddr_i        (region_paddr),
+      .apb_pwdata_i       (region_pwdata),
+      .apb_prdata_o       (drain_prdata),
+      .apb_pready_o       (drain_pready),
+      .apb_pslverr_o      (drain_pslverr),
       .irq_o              (irq_o),
       .cap_head_valid_i   (drain_bus.head_valid),
       .cap_head_record_i  (drain_bus.head_record),

@@ -35,4 +35,5 @@ rtl/jtag/elver_jtag_tap_ctrl.sv
 rtl/jtag/elver_jtag_tap.sv
 rtl/jtag/elver_cmd_arb.sv
 rtl/sys/elver_sys_pkg.sv
+rtl/sys/elver_apb_dec.sv
 rtl/sys/elver_sys_top.sv
