@@ -27,6 +27,7 @@ as an SPI frame. Bytes go LSB first, as JTAG shifts.
    |  | tap_ctrl     |           | IDCODE at |-->|  IDCODE (32)     |   |
    |  | 16 states    |           | reset     |   |  STATUS (8)      |   |
    |  +--------------+           +-----------+   |  CMD (8 per byte)|   |
+   |                                             |  MBIST (32)      |   |
    |                                             +--------+---------+   |
    +------------------------------------------------------|-------------+
                                                           | elver_cmd_if
@@ -207,11 +208,14 @@ code   name      DR (length)    Capture-DR loads
                                 starts a command frame
 0x3    STATUS    STATUS (8)     the command port's next byte to send: the
                                 status summary outside a frame
+0x4    MBIST     MBIST (32)     the memory BIST's result vector; the
+                                entry into Run-Test/Idle after Update-IR
+                                starts a memory test (section 11)
 0xF    BYPASS    BYPASS (1)     0
-others BYPASS    BYPASS (1)     0 (0x0, 0x4 to 0xE)
+others BYPASS    BYPASS (1)     0 (0x0, 0x5 to 0xE)
 ====== ========= ============== ============================================
 
-Update-DR changes nothing in IDCODE, STATUS and BYPASS. In the system top
+Update-DR changes nothing in IDCODE, STATUS, MBIST and BYPASS. In the system top
 STATUS reads 0xFF while the SPI slave owns the command port (section 9),
 which tells the adapter that a CMD frame now would be refused.
 
@@ -225,6 +229,9 @@ Bit 0 is shifted out first in every register.
    BYPASS   [0]      captures 0
 
    IDCODE   [31:28] version  [27:12] part number  [11:1] manufacturer  [0] 1
+
+   MBIST    [31:0] the memory BIST's result vector (memory BIST
+            specification, section 8)
 
    STATUS   [7:5] state  [4] CAP_AVAIL  [3] FAIL  [2] OVERFLOW
             [1] LATE or TRIG_TIMEOUT  [0] FRAMING, BUSY, BAD_CMD or COLLISION
@@ -438,3 +445,37 @@ and alone in ``elver_jtag_top``. At the streaming rate above, the capture
 rates that cannot overflow are those of the elver-seq specification
 (section 8, Sustainable rates) with half the drain rate (one record per 320
 cycles instead of 160).
+
+11. Memory BIST instruction
+===========================
+
+MBIST (IR 0x4) reaches the March memory BIST (memory BIST specification,
+section 9) in the style of the optional RUNBIST instruction of IEEE 1149.1
+(IEEE Standard Test Access Port and Boundary-Scan Architecture, clause 8).
+The TAP has a start output and a 32-bit result input for it
+(``elver_jtag_tap``: ``bist_start_o``, ``bist_result_i``).
+
+================================ ==========================================
+TAP event                        effect
+================================ ==========================================
+detected TCK rise in Update-IR   ``bist_start_o`` high for one cycle, the
+with TMS 0 (entering             cycle after the rise (a flop), which is
+Run-Test/Idle) while the         the first cycle in Run-Test/Idle
+instruction is MBIST
+detected TCK rise in Capture-DR, the DR takes ``bist_result_i`` of that
+MBIST selected                   cycle
+detected TCK rise in Shift-DR,   the 32-bit DR shifts: TDI enters at bit
+MBIST selected                   31, bit 0 goes to TDO after the next
+                                 detected fall (as IDCODE)
+Update-DR, entering Run-Test/    nothing; no start
+Idle from Update-DR, test reset
+================================ ==========================================
+
+The instruction becomes current on the detected TCK fall in Update-IR
+(section 4), so the rise that leaves Update-IR already sees it. Leaving
+Update-IR with TMS 1 (to Select-DR) starts nothing; the next start needs a
+new IR scan. Counted from the TCK pin rise that enters Run-Test/Idle: two
+synchronizer edges, the rise detected in cycle r, ``bist_start_o`` in cycle
+r+1. ``elver_jtag_top`` ties ``bist_result_i`` to 0 and leaves
+``bist_start_o`` unconnected, so there MBIST reads 32 zero bits and starts
+nothing; ``elver_sys_top`` connects both to the memory BIST.
