@@ -28,6 +28,8 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module elver_drain_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
 	  -f rtl/drain/drain.f
 	verilator --lint-only -Wall --top-module elver_jtag_top rtl/lint/verilator.vlt -f rtl/jtag/jtag.f
+	verilator --lint-only -Wall --top-module elver_mbist_top rtl/lint/verilator.vlt rtl/lint/mbist.vlt \
+	  -f rtl/mbist/mbist.f
 	verilator --lint-only -Wall --top-module elver_sys_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
 	  -f rtl/sys/sys.f
 
@@ -36,6 +38,8 @@ lint-slang:
 	slang --top $(TOP) -Werror -f $(RTL_F) $(if $(wildcard $(CHECKERS_F)),-f $(CHECKERS_F))
 	slang --top elver_drain_top -Werror -f rtl/drain/drain.f -f rtl/checkers/drain_checkers.f
 	slang --top elver_jtag_top -Werror -f rtl/jtag/jtag.f -f rtl/checkers/jtag_checkers.f
+	slang --top elver_mbist_top -Werror -f rtl/mbist/mbist.f \
+	  $(if $(wildcard rtl/checkers/mbist_checkers.f),-f rtl/checkers/mbist_checkers.f)
 	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
 	  -f rtl/checkers/jtag_checkers.f
 
@@ -69,6 +73,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -s rtl/lint/elab.ys
 	yosys -q -l $(BUILD)/elab/elab_drain.log -s rtl/lint/elab_drain.ys
 	yosys -q -l $(BUILD)/elab/elab_jtag.log -s rtl/lint/elab_jtag.ys
+	yosys -q -l $(BUILD)/elab/elab_mbist.log -s rtl/lint/elab_mbist.ys
 	yosys -q -l $(BUILD)/elab/elab_sys.log -s rtl/lint/elab_sys.ys
 
 # Line, branch and test-plan coverage of the RTL over the directed cases, a
