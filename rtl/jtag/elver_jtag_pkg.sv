@@ -1,5 +1,5 @@
 // JTAG front end definitions: TAP state codes, instruction register length
-// and codes, default IDCODE.
+// and codes, default IDCODE, memory BIST result width.
 package elver_jtag_pkg;
 
   // TAP controller states; the codes are those the JTAG page tabulates, so
@@ -27,6 +27,9 @@ package elver_jtag_pkg;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'h1;
   localparam logic [IR_W-1:0] IR_CMD = 4'h2;
   localparam logic [IR_W-1:0] IR_STATUS = 4'h3;
+  // Memory BIST in the style of RUNBIST: starts a test on entering
+  // Run-Test/Idle from Update-IR and selects the BIST result register.
+  localparam logic [IR_W-1:0] IR_MBIST = 4'h4;
   localparam logic [IR_W-1:0] IR_BYPASS = 4'hF;
   // Capture-IR value: the two low bits are 01, as IEEE 1149.1 requires.
   localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0001;
@@ -34,5 +37,7 @@ package elver_jtag_pkg;
   localparam int unsigned IDCODE_W = 32;
   // Version 1, part number 0x4553 ("ES"), manufacturer field a placeholder.
   localparam logic [IDCODE_W-1:0] IDCODE_DEFAULT = 32'h1455_3001;
+
+  localparam int unsigned MBIST_RESULT_W = 32;
 
 endpackage

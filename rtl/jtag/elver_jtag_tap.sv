@@ -1,27 +1,32 @@
 // JTAG front end to the host command port: synchronized pins, TCK edge
 // detection, TAP controller, instruction register, the BYPASS, IDCODE,
-// STATUS and CMD data registers, TDO, and command frames over CMD.
+// STATUS, CMD and MBIST data registers, TDO, command frames over CMD and
+// the memory BIST start.
 module elver_jtag_tap
   import elver_jtag_pkg::*;
 #(
     parameter logic [IDCODE_W-1:0] IDCODE_P = IDCODE_DEFAULT
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              jtag_tck_i,
-    input  logic              jtag_tms_i,
-    input  logic              jtag_tdi_i,
-    input  logic              jtag_trst_ni,
-    output logic              jtag_tdo_o,
-    output logic              jtag_tdo_oe_o,
-           elver_cmd_if.front cmd
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   jtag_tck_i,
+    input  logic                                   jtag_tms_i,
+    input  logic                                   jtag_tdi_i,
+    input  logic                                   jtag_trst_ni,
+    output logic                                   jtag_tdo_o,
+    output logic                                   jtag_tdo_oe_o,
+    // memory BIST: start pulse out, result vector in
+    output logic                                   bist_start_o,
+    input  logic              [MBIST_RESULT_W-1:0] bist_result_i,
+           elver_cmd_if.front                      cmd
 );
 
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned BIT_CNT_W = $clog2(BYTE_W);
   localparam logic [BIT_CNT_W-1:0] BIT_FIRST = '0;
   localparam logic [BIT_CNT_W-1:0] BIT_LAST = BIT_CNT_W'(BYTE_W - 1);
-  // One shifter serves every data register; the longest is IDCODE.
+  // One shifter serves every data register; the longest are IDCODE and
+  // the memory BIST result, of one width.
   localparam int unsigned DR_W = IDCODE_W;
 
   // Synchronizer lanes. All four pins share one synchronizer of one depth
@@ -39,12 +44,17 @@ module elver_jtag_tap
     $fatal(1, "IDCODE_P bit 0 must be 1");
   end
 
+  if (MBIST_RESULT_W != DR_W) begin : gen_mbist_width_check
+    $fatal(1, "the memory BIST result register must be as wide as IDCODE");
+  end
+
   // Data register selected by the instruction.
-  typedef enum logic [1:0] {
-    DR_SEL_BYPASS = 2'd0,
-    DR_SEL_IDCODE = 2'd1,
-    DR_SEL_CMD    = 2'd2,
-    DR_SEL_STATUS = 2'd3
+  typedef enum logic [2:0] {
+    DR_SEL_BYPASS = 3'd0,
+    DR_SEL_IDCODE = 3'd1,
+    DR_SEL_CMD    = 3'd2,
+    DR_SEL_STATUS = 3'd3,
+    DR_SEL_MBIST  = 3'd4
   } dr_sel_e;
 
   logic       [PIN_COUNT-1:0] pins_sync;
@@ -61,6 +71,9 @@ module elver_jtag_tap
   logic                       sel_idcode;
   logic                       sel_cmd;
   logic                       sel_status;
+  logic                       sel_mbist;
+  logic                       sel_long;
+  logic                       mbist_start;
   logic                       capture_dr;
   logic                       shift_dr;
   logic                       enter_update_dr;
@@ -84,6 +97,7 @@ module elver_jtag_tap
   logic       [   BYTE_W-1:0] rx_byte_q;
   logic                       tdo_q;
   logic                       tdo_oe_q;
+  logic                       bist_start_q;
 
   elver_sync #(
       .WIDTH      (PIN_COUNT),
@@ -127,6 +141,7 @@ module elver_jtag_tap
       IR_IDCODE: dr_sel = DR_SEL_IDCODE;
       IR_CMD:    dr_sel = DR_SEL_CMD;
       IR_STATUS: dr_sel = DR_SEL_STATUS;
+      IR_MBIST:  dr_sel = DR_SEL_MBIST;
       IR_BYPASS: dr_sel = DR_SEL_BYPASS;
       // Every unused code selects BYPASS.
       default:   dr_sel = DR_SEL_BYPASS;
@@ -136,6 +151,9 @@ module elver_jtag_tap
   assign sel_idcode = (dr_sel == DR_SEL_IDCODE);
   assign sel_cmd = (dr_sel == DR_SEL_CMD);
   assign sel_status = (dr_sel == DR_SEL_STATUS);
+  assign sel_mbist = (dr_sel == DR_SEL_MBIST);
+  // IDCODE and the memory BIST result shift as one 32-bit register.
+  assign sel_long = sel_idcode | sel_mbist;
 
   assign capture_dr = tck_rise & (state == TAP_CAPTURE_DR);
   assign shift_dr = tck_rise & (state == TAP_SHIFT_DR);
@@ -203,13 +221,15 @@ module elver_jtag_tap
     end else if (capture_dr) begin
       if (sel_idcode) begin
         dr_shift_q <= IDCODE_P;
+      end else if (sel_mbist) begin
+        dr_shift_q <= bist_result_i;
       end else if (sel_cmd || sel_status) begin
         dr_shift_q <= DR_W'(cmd.tx_byte);
       end else begin
         dr_shift_q <= '0;
       end
     end else if (shift_dr) begin
-      if (sel_idcode) begin
+      if (sel_long) begin
         dr_shift_q <= {tdi_sync, dr_shift_q[DR_W-1:1]};
       end else if (byte_done) begin
         dr_shift_q <= DR_W'(cmd.tx_byte);
@@ -264,6 +284,21 @@ module elver_jtag_tap
     end
   end
 
+  // ------------------------------------------------------------ memory BIST
+  // The instruction is current from the fall in Update-IR; the rise that
+  // then enters Run-Test/Idle starts a test. Re-entering Run-Test/Idle
+  // from Update-DR starts nothing, so reading the result never restarts it.
+  assign mbist_start = tck_rise & (state == TAP_UPDATE_IR) & ~tms_sync & (instr_q == IR_MBIST);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bist_start_q <= 1'b0;
+    end else begin
+      bist_start_q <= mbist_start;
+    end
+  end
+
+  assign bist_start_o = bist_start_q;
   assign jtag_tdo_o = tdo_q;
   assign jtag_tdo_oe_o = tdo_oe_q;
 

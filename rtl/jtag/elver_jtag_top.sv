@@ -25,7 +25,12 @@ module elver_jtag_top
     output logic       cmd_refused_o
 );
 
+  // Alone, the TAP has no memory BIST: its MBIST register reads 0 and its
+  // start pulse goes nowhere.
+  localparam logic [MBIST_RESULT_W-1:0] NO_MBIST_RESULT = '0;
+
   elver_cmd_if cmd_bus ();
+  logic bist_start_unused;
 
   elver_jtag_tap #(
       .IDCODE_P(IDCODE_P)
@@ -38,6 +43,8 @@ module elver_jtag_top
       .jtag_trst_ni (jtag_trst_ni),
       .jtag_tdo_o   (jtag_tdo_o),
       .jtag_tdo_oe_o(jtag_tdo_oe_o),
+      .bist_start_o (bist_start_unused),
+      .bist_result_i(NO_MBIST_RESULT),
       .cmd          (cmd_bus.front)
   );
 
