@@ -63,6 +63,7 @@ module elver_mbist_ctrl
       ELEM_M2: return second ? MOP_W0 : MOP_R1;
       ELEM_M3: return second ? MOP_W1 : MOP_R0;
       ELEM_M4: return second ? MOP_W0 : MOP_R1;
+      // M5 reads only.
       default: return MOP_R0;
     endcase
   endfunction
@@ -133,6 +134,7 @@ module elver_mbist_ctrl
   logic        [        MEMS-1:0] run_mem_d;
 
   logic                           last_op_of_addr;
+  logic                           elem_down;
   logic                           last_addr;
   logic                           elem_end;
   logic                           more_bg;
@@ -183,9 +185,8 @@ module elver_mbist_ctrl
   // Successor of the operation on the ports: the next operation of the
   // address, the next address, the next element, the next background.
   assign last_op_of_addr = !two_ops(pos_q.elem) || pos_q.second;
-  assign last_addr = descending(
-      pos_q.elem
-  ) ? (pos_q.addr == ADDR_FIRST) : (pos_q.addr == ADDR_LAST);
+  assign elem_down = descending(pos_q.elem);
+  assign last_addr = elem_down ? (pos_q.addr == ADDR_FIRST) : (pos_q.addr == ADDR_LAST);
   assign elem_end = last_op_of_addr && last_addr;
 
   always_comb begin
@@ -211,7 +212,7 @@ module elver_mbist_ctrl
       seq_next.second = 1'b1;
     end else if (!last_addr) begin
       seq_next.second = 1'b0;
-      seq_next.addr   = descending(pos_q.elem) ? pos_q.addr - MEM_AW'(1) : pos_q.addr + MEM_AW'(1);
+      seq_next.addr   = elem_down ? pos_q.addr - MEM_AW'(1) : pos_q.addr + MEM_AW'(1);
     end else if (pos_q.elem != ELEM_M5) begin
       seq_next.second = 1'b0;
       seq_next.elem   = pos_q.elem + ELEM_W'(1);
