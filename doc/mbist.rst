@@ -476,3 +476,19 @@ Boundary-Scan Architecture, clause 8):
 
 A refused JTAG start (sequencer running, or a test running) sets REFUSED,
 visible in the result vector bit 2.
+
+10. Integration
+===============
+
+* In ``elver_sys_top`` the two test ports are the core's ``mtest_prog`` and
+  ``mtest_cap`` (sequencer specification, section 17), ``seq_running_i`` is
+  the core's ``running_o``, ``bist_start_i`` and ``bist_result_o`` connect to
+  the JTAG TAP's ``bist_start_o`` and ``bist_result_i`` (JTAG front end
+  specification, section 11), and the APB port is region 0x3 of the system
+  APB decoder (system page, section 5).
+* ``irq_o`` is a level, active high, from a flop.
+* The controller holds no memory of its own; every output is a flop output
+  and every control flop is reset by ``rst_ni``.
+* Used alone, ``elver_mbist_top`` drives any pair of 64-word memories with a
+  one-cycle synchronous read through the same ports; tie ``seq_running_i``
+  and ``bist_start_i`` low if there is no sequencer or TAP.
