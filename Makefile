@@ -10,6 +10,9 @@ SHELL := bash
 export TMPDIR := /tmp
 
 TOP := elver_top
+# Checker lists of the companion blocks on the system top, where they exist.
+COMPANION_CHECKERS_F = $(wildcard rtl/checkers/hkmon_checkers.f rtl/checkers/tsync_checkers.f \
+  rtl/checkers/mbist_checkers.f)
 RTL_F := rtl/elver.f
 CHECKERS_F := rtl/checkers/checkers.f
 BUILD := build
@@ -32,7 +35,7 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module elver_mbist_top rtl/lint/verilator.vlt rtl/lint/mbist.vlt \
 	  -f rtl/mbist/mbist.f
 	verilator --lint-only -Wall --top-module elver_sys_top rtl/lint/verilator.vlt rtl/lint/drain.vlt \
-	  -f rtl/sys/sys.f
+	  rtl/lint/tsync.vlt rtl/lint/mbist.vlt -f rtl/sys/sys.f
 	verilator --lint-only -Wall --top-module elver_hkmon_top rtl/lint/verilator.vlt \
 	  -f rtl/hkmon/hkmon.f
 
@@ -46,7 +49,7 @@ lint-slang:
 	slang --top elver_mbist_top -Werror -f rtl/mbist/mbist.f \
 	  $(if $(wildcard rtl/checkers/mbist_checkers.f),-f rtl/checkers/mbist_checkers.f)
 	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
-	  -f rtl/checkers/jtag_checkers.f
+	  -f rtl/checkers/jtag_checkers.f $(foreach list,$(COMPANION_CHECKERS_F),-f $(list))
 	slang --top elver_hkmon_top -Werror -f rtl/hkmon/hkmon.f \
 	  $(if $(wildcard rtl/checkers/hkmon_checkers.f),-f rtl/checkers/hkmon_checkers.f)
 

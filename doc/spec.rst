@@ -343,9 +343,10 @@ flag is set on E+1), the instruction ends in cycle E. Otherwise it ends in
 the first later cycle c in which f is reached, and the next instruction
 issues on c+1: one edge after the edge on which the fine counter takes the
 value f. A target across the 0xFFFF to 0x0000 wrap is in the future and
-completes after the coarse increment. A time load while waiting is covered
-by the same rule (the wait ends in the first cycle the loaded time has
-reached the target; it is not LATE).
+completes after the coarse increment. A host LOAD_TIME while waiting is
+covered by the same rule (the wait ends in the first cycle the loaded time
+has reached the target; it is not LATE); a load through the time-load port
+that jumps past the target is LATE (section 17).
 
 ::
 
@@ -483,10 +484,13 @@ Run states
    +-------+  +------+  ------------------> +---------+ ------> +------+
    | reset |->| IDLE |                      | RUNNING |         | DONE |
    +-------+  +------+  <----------+        +---------+ ------> +------+
-                                   |           |   |   error   | ERROR |
-                 RUN from DONE, ERROR,         |   +---------> +-------+
-                 ABORTED starts again at 0     |   ABORT       |ABORTED|
+                                   |           | | |   error   | ERROR |
+                 RUN from DONE, ERROR,         | | +---------> +-------+
+                 ABORTED, STOPPED starts       | |  ABORT      |ABORTED|
+                 again at 0                    | +-----------> +-------+
+                                               |  external     |STOPPED|
                                                +-------------> +-------+
+                                                  stop request
 
 ========= ==== ==========================================================
 state     code meaning
@@ -739,7 +743,7 @@ Status summary byte:
 ===== =======================================================
 bits  meaning
 ===== =======================================================
-[7:5] state (IDLE 0, RUNNING 1, DONE 2, ERROR 3, ABORTED 4)
+[7:5] state (IDLE 0, RUNNING 1, DONE 2, ERROR 3, ABORTED 4, STOPPED 5)
 [4]   CAP_AVAIL: FIFO level non-zero
 [3]   FAIL
 [2]   OVERFLOW
@@ -1099,6 +1103,8 @@ time load           ``tload``            in: load coarse and fine; out:    load 
 memory test         ``mtest_prog``,      in: memory test port of the       test mode 0
                     ``mtest_cap``        program and capture memories
                     (``elver_mtest_if``)
+                    ``seq_busy_o``       out: RUNNING, or a RUN accepted   unconnected
+                                         in this cycle
 =================== ==================== ================================= =============
 
 Push observation
@@ -1181,8 +1187,14 @@ that of sections 6 and 8. ``elver_core`` sees *memory test* while either
   without a reload halts with UNWRITTEN at PC 0.
 * The capture FIFO is held empty as by a CLEAR_FIFO in every cycle
   (``flush`` high, OVERFLOW and the dropped count kept) and takes no push.
-* A memory test controller starts only while the state is not RUNNING; a
-  program write whose RAM write falls in the first cycle of memory test is
+* A memory test controller starts only in a cycle in which ``seq_busy_o``
+  is low, and decides its start in the cycle before its ``test_mode``
+  rises. ``seq_busy_o`` is high while RUNNING and in the cycle in which a
+  RUN is accepted (whose instruction 0 issues on the edge on which the test
+  mode would rise), so a RUN and a test start in the same cycle cannot both
+  go ahead: the test is refused. From the cycle after, the memory test
+  refuses RUN (above).
+* A program write whose RAM write falls in the first cycle of memory test is
   lost with the rest of the memory, and a program read whose RAM read falls
   in it returns 0.
 

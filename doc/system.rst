@@ -38,7 +38,9 @@ port and the drain engine to its capture drain port.
 2. Ports
 ========
 
-All outputs are flop outputs.
+All outputs are flop outputs, but the APB response pins (PRDATA, PREADY,
+PSLVERR), which are an AND-OR of the region slaves' response flops and the
+decoder's own (section 5): no path from an input reaches them.
 
 ===================================== ============================================
 ports                                 as
@@ -54,9 +56,21 @@ ports                                 as
                                       fail, FIFO level non-zero)
 ``ahb_*``                             drain engine AHB master port (drain engine
                                       specification, section 2)
-``apb_*``                             drain engine APB slave port, PADDR[11:0]
+``apb_*``                             system APB slave port, PADDR[15:0], through
+                                      the decoder to the register regions
+                                      (section 5)
 ``irq_o``                             drain engine interrupt
+``hk_alarm_o``, ``hk_irq_o``          HK limit monitor alarm and interrupt (HK
+                                      monitor page, section 7)
+``sync_i``                            time-sync pulse, asynchronous (time-sync
+                                      page)
+``tsync_irq_o``, ``tsync_desync_o``   time-sync interrupt and desynchronized
+                                      status (time-sync page)
+``bist_irq_o``                        memory BIST interrupt (memory BIST page)
 ===================================== ============================================
+
+``TSYNC_NB_SECOND_DESYNC_P`` (default 60) sets the time sync's
+NB_SECOND_DESYNC; ``FINE_DIV_P`` reaches the time sync as well as the core.
 
 The drain engine's capture port, owner request and owner status and its
 ``seq_running_i`` are internal: they connect to the core's drain port,
@@ -110,6 +124,13 @@ drain engine       core capture drain     drain engine specification
                    port and owner switch
 JTAG TAP, arbiter  core command port      section 3; JTAG front end
                                           specification
+HK limit monitor   push observation,      HK monitor page
+                   external stop, APB 0x1
+time sync          time-load port, APB    time-sync page
+                   0x2
+memory BIST        memory test ports,     memory BIST page; JTAG front end
+                   ``seq_busy_o``, APB    specification (MBIST instruction)
+                   0x3, JTAG MBIST
 ================== ====================== ===================================
 
 A host CLEAR_FIFO, a sequencer stop and the owner switch reach the drain
@@ -173,5 +194,7 @@ push observation    the HK limit monitor's record input
 external stop       OR of the HK monitor's stop request and the command-port
                     arbiter's cross-transport ABORT (section 3)
 time load           the time-sync block
-memory test         the March BIST controller (program and capture memories)
+memory test         the March BIST controller (program and capture memories); the
+                    BIST's ``seq_running_i`` is the core's ``seq_busy_o``, so that a
+                    RUN accepted in the cycle of a BIST start refuses the start
 =================== =============================================================

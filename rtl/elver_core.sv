@@ -33,6 +33,8 @@ module elver_core
     output logic                               dac_cal_en_o,
     // status
     output logic                               running_o,
+    // running or starting this cycle (specification, section 17)
+    output logic                               seq_busy_o,
     output logic                               error_o,
     output logic                               fail_o,
     output logic                               cap_avail_o,
@@ -117,6 +119,7 @@ module elver_core
       .tbase       (time_bus.user),
       .push        (push_bus.src),
       .running_o   (running_o),
+      .seq_busy_o  (seq_busy_o),
       .error_o     (error_o),
       .fail_o      (fail_o),
       .dac_cal_en_o(dac_cal_en_o)

@@ -23,6 +23,8 @@ module elver_seq_exec
     elver_time_if.user tbase,
     elver_push_if.src push,
     output logic running_o,
+    // running, or a RUN accepted in this cycle: a memory test may not start
+    output logic seq_busy_o,
     output logic error_o,
     output logic fail_o,
     output logic dac_cal_en_o
@@ -374,6 +376,10 @@ module elver_seq_exec
   assign ctrl.first_fail_pc = first_fail_pc_q;
 
   assign running_o = running_q;
+  // A memory test controller decides its start in the cycle before its test
+  // mode rises; a RUN accepted in that cycle issues on the same edge, so it
+  // counts as busy already.
+  assign seq_busy_o = running_q | run_start;
   assign error_o = error_q;
   assign fail_o = fail_q;
   assign dac_cal_en_o = cal_en_q;

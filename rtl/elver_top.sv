@@ -40,6 +40,7 @@ module elver_top
   elver_cmd_if cmd_bus ();
   elver_capr_if drain_bus ();
   logic drain_owner;
+  logic seq_busy;
   elver_push_if push_obs_bus ();
   elver_tload_if tload_bus ();
   elver_mtest_if #(
@@ -60,7 +61,8 @@ module elver_top
   assign drain_bus.clear_flags = 1'b0;
 
   // No companion block: no time load and no memory test; the observed push,
-  // the time registers and the test read data are unused.
+  // the time registers, the test read data and the busy flag for a memory
+  // test are unused.
   assign tload_bus.load = 1'b0;
   assign tload_bus.load_coarse = '0;
   assign tload_bus.load_fine = '0;
@@ -109,6 +111,7 @@ module elver_top
       .dac_sync_no  (dac_sync_no),
       .dac_cal_en_o (dac_cal_en_o),
       .running_o    (running_o),
+      .seq_busy_o   (seq_busy),
       .error_o      (error_o),
       .fail_o       (fail_o),
       .cap_avail_o  (cap_avail_o),

@@ -16,6 +16,8 @@ lint_off -rule SYMRSVDWORD -file "*/elver_ctrl_if.sv" -match "*'abort'*"
 // elver_top has no drain engine: the owner output of the capture read switch
 // is left unread there (the system top reads it).
 lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'drain_owner'*"
+// The core's busy flag for a memory test controller; elver_top has none.
+lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'seq_busy'*"
 
 // SRAM macro build (ELVER_SRAM_MACROS) of the RAM wrapper: the macros' port
 // A only writes, so its data output never changes; it is left unread on

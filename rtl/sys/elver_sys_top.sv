@@ -1,8 +1,8 @@
 // elver-seq system top: the sequencer core with its companion blocks and
-// flat ports: the SPI and JTAG front ends on the command port through the
-// command-port arbiter, the AHB burst drain engine on the capture drain port
-// and owner switch, and the APB address decoder in front of the register
-// slaves. Wiring only.
+// flat ports: SPI and JTAG front ends on the command port through the
+// command-port arbiter, the AHB drain engine on the capture drain port, the
+// HK limit monitor, time sync and March BIST on the core's hooks, and the APB
+// address decoder in front of the register slaves. Wiring only.
 module elver_sys_top
   import elver_pkg::*;
   import elver_drain_pkg::*;
@@ -12,7 +12,10 @@ module elver_sys_top
     parameter int unsigned DAC_FRAME_LEN_P = DAC_FRAME_LEN,
     parameter int unsigned DAC_DIV_P = DAC_DIV,
     parameter int unsigned FINE_DIV_P = FINE_DIV,
-    parameter logic [elver_jtag_pkg::IDCODE_W-1:0] JTAG_IDCODE_P = elver_jtag_pkg::IDCODE_DEFAULT
+    parameter logic [elver_jtag_pkg::IDCODE_W-1:0] JTAG_IDCODE_P = elver_jtag_pkg::IDCODE_DEFAULT,
+    // Coarse seconds without an accepted sync pulse before desync (time-sync
+    // page).
+    parameter int unsigned TSYNC_NB_SECOND_DESYNC_P = 60
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -70,7 +73,16 @@ module elver_sys_top
     output logic                  apb_pready_o,
     output logic                  apb_pslverr_o,
     // drain engine interrupt
-    output logic                  irq_o
+    output logic                  irq_o,
+    // HK limit monitor: alarm and interrupt
+    output logic                  hk_alarm_o,
+    output logic                  hk_irq_o,
+    // time sync: pulse input, interrupt and desynchronized status
+    input  logic                  sync_i,
+    output logic                  tsync_irq_o,
+    output logic                  tsync_desync_o,
+    // memory BIST interrupt
+    output logic                  bist_irq_o
 );
 
   // ---------------------------------------------------------------------
@@ -95,6 +107,11 @@ module elver_sys_top
       .cmd          (spi_cmd_bus.front)
   );
 
+  // The TAP's MBIST instruction starts the memory BIST and reads its result
+  // (JTAG page, MBIST instruction).
+  logic                                      bist_start;
+  logic [elver_jtag_pkg::MBIST_RESULT_W-1:0] bist_result;
+
   elver_jtag_tap #(
       .IDCODE_P(JTAG_IDCODE_P)
   ) u_jtag_tap (
@@ -106,7 +123,9 @@ module elver_sys_top
       .jtag_trst_ni (jtag_trst_ni),
       .jtag_tdo_o   (jtag_tdo_o),
       .jtag_tdo_oe_o(jtag_tdo_oe_o),
-      .cmd          (jtag_cmd_bus.front)
+      .cmd          (jtag_cmd_bus.front),
+      .bist_start_o (bist_start),
+      .bist_result_i(bist_result)
   );
 
   elver_cmd_arb u_cmd_arb (
@@ -130,12 +149,15 @@ module elver_sys_top
   logic drain_pslverr;
 
   // ---------------------------------------------------------------------
-  // APB address map (system page, section 5): the drain engine in region 0;
-  // the HK monitor, the time sync and the memory BIST (regions 1 to 3) are
-  // not attached yet, and the decoder answers their accesses with PSLVERR.
+  // APB address map (system page, section 5): drain engine, HK monitor,
+  // time sync and memory BIST in regions 0 to 3; the decoder answers every
+  // other region with PSLVERR.
   // ---------------------------------------------------------------------
   localparam int unsigned DRAIN_SLAVE = int'(REGION_DRAIN);
-  localparam logic [APB_SLAVES-1:0] REGIONS_ATTACHED = APB_SLAVES'(1) << DRAIN_SLAVE;
+  localparam int unsigned HKMON_SLAVE = int'(REGION_HKMON);
+  localparam int unsigned TSYNC_SLAVE = int'(REGION_TSYNC);
+  localparam int unsigned MBIST_SLAVE = int'(REGION_MBIST);
+  localparam logic [APB_SLAVES-1:0] REGIONS_ATTACHED = '1;
 
   logic [APB_SLAVES-1:0]             region_psel;
   logic                              region_penable;
@@ -146,7 +168,16 @@ module elver_sys_top
   logic [APB_SLAVES-1:0]             region_pready;
   logic [APB_SLAVES-1:0]             region_pslverr;
 
-  // Regions with no slave answer nothing; the decoder ignores them.
+  logic [    WORD_W-1:0]             hkmon_prdata;
+  logic                              hkmon_pready;
+  logic                              hkmon_pslverr;
+  logic [    WORD_W-1:0]             tsync_prdata;
+  logic                              tsync_pready;
+  logic                              tsync_pslverr;
+  logic [    WORD_W-1:0]             mbist_prdata;
+  logic                              mbist_pready;
+  logic                              mbist_pslverr;
+
   always_comb begin
     region_prdata = '0;
     region_pready = '0;
@@ -154,6 +185,15 @@ module elver_sys_top
     region_prdata[DRAIN_SLAVE] = drain_prdata;
     region_pready[DRAIN_SLAVE] = drain_pready;
     region_pslverr[DRAIN_SLAVE] = drain_pslverr;
+    region_prdata[HKMON_SLAVE] = hkmon_prdata;
+    region_pready[HKMON_SLAVE] = hkmon_pready;
+    region_pslverr[HKMON_SLAVE] = hkmon_pslverr;
+    region_prdata[TSYNC_SLAVE] = tsync_prdata;
+    region_pready[TSYNC_SLAVE] = tsync_pready;
+    region_pslverr[TSYNC_SLAVE] = tsync_pslverr;
+    region_prdata[MBIST_SLAVE] = mbist_prdata;
+    region_pready[MBIST_SLAVE] = mbist_pready;
+    region_pslverr[MBIST_SLAVE] = mbist_pslverr;
   end
 
   elver_apb_dec #(
@@ -183,11 +223,10 @@ module elver_sys_top
   assign drain_bus.clear_flags = 1'b0;
 
   // ---------------------------------------------------------------------
-  // Core hooks (system page, section 6). The HK limit monitor, the time
-  // sync and the memory BIST are not attached yet: the push observation is
-  // unread, no time load and no memory test. The external stop request is
-  // the OR of the arbiter's cross-transport ABORT and the HK monitor's
-  // stop-on-alarm, which stays low until the monitor is attached.
+  // Core hooks (system page, section 6): the push observation feeds the HK
+  // monitor, the time-load port is the time sync's, the memory test ports
+  // are the BIST's. The external stop request is the OR of the arbiter's
+  // cross-transport ABORT and the HK monitor's stop-on-alarm pulse.
   // ---------------------------------------------------------------------
   elver_push_if push_obs_bus ();
   elver_tload_if tload_bus ();
@@ -201,22 +240,9 @@ module elver_sys_top
   ) mtest_cap_bus ();
   logic ext_stop;
   logic hk_stop;
+  logic seq_busy;
 
-  assign hk_stop = 1'b0;
   assign ext_stop = cross_abort | hk_stop;
-  assign tload_bus.load = 1'b0;
-  assign tload_bus.load_coarse = '0;
-  assign tload_bus.load_fine = '0;
-  assign mtest_prog_bus.test_mode = 1'b0;
-  assign mtest_prog_bus.we = 1'b0;
-  assign mtest_prog_bus.waddr = '0;
-  assign mtest_prog_bus.wdata = '0;
-  assign mtest_prog_bus.raddr = '0;
-  assign mtest_cap_bus.test_mode = 1'b0;
-  assign mtest_cap_bus.we = 1'b0;
-  assign mtest_cap_bus.waddr = '0;
-  assign mtest_cap_bus.wdata = '0;
-  assign mtest_cap_bus.raddr = '0;
 
   elver_core #(
       .CONV_CYCLES_P  (CONV_CYCLES_P),
@@ -241,6 +267,7 @@ module elver_sys_top
       .dac_sync_no  (dac_sync_no),
       .dac_cal_en_o (dac_cal_en_o),
       .running_o    (running_o),
+      .seq_busy_o   (seq_busy),
       .error_o      (error_o),
       .fail_o       (fail_o),
       .cap_avail_o  (cap_avail_o),
@@ -287,6 +314,84 @@ module elver_sys_top
       .seq_running_i      (running_o),
       .drain_owner_i      (drain_owner),
       .drain_req_o        (drain_req)
+  );
+
+  elver_hkmon_top u_hkmon (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .obs_push_i       (push_obs_bus.push),
+      .obs_pair_first_i (push_obs_bus.pair_first),
+      .obs_pair_second_i(push_obs_bus.pair_second),
+      .obs_tag_i        (push_obs_bus.tag),
+      .obs_payload_i    (push_obs_bus.payload),
+      .apb_psel_i       (region_psel[HKMON_SLAVE]),
+      .apb_penable_i    (region_penable),
+      .apb_pwrite_i     (region_pwrite),
+      .apb_paddr_i      (region_paddr),
+      .apb_pwdata_i     (region_pwdata),
+      .apb_prdata_o     (hkmon_prdata),
+      .apb_pready_o     (hkmon_pready),
+      .apb_pslverr_o    (hkmon_pslverr),
+      .alarm_o          (hk_alarm_o),
+      .irq_o            (hk_irq_o),
+      .stop_o           (hk_stop)
+  );
+
+  elver_tsync_top #(
+      .FINE_DIV_P        (FINE_DIV_P),
+      .NB_SECOND_DESYNC_P(TSYNC_NB_SECOND_DESYNC_P)
+  ) u_tsync (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sync_i          (sync_i),
+      .apb_psel_i      (region_psel[TSYNC_SLAVE]),
+      .apb_penable_i   (region_penable),
+      .apb_pwrite_i    (region_pwrite),
+      .apb_paddr_i     (region_paddr),
+      .apb_pwdata_i    (region_pwdata),
+      .apb_prdata_o    (tsync_prdata),
+      .apb_pready_o    (tsync_pready),
+      .apb_pslverr_o   (tsync_pslverr),
+      .tload_load_o    (tload_bus.load),
+      .tload_coarse_o  (tload_bus.load_coarse),
+      .tload_fine_o    (tload_bus.load_fine),
+      .time_coarse_i   (tload_bus.coarse),
+      .time_fine_i     (tload_bus.fine),
+      .time_presc_i    (tload_bus.presc),
+      .time_host_load_i(tload_bus.host_load),
+      .irq_o           (tsync_irq_o),
+      .desync_o        (tsync_desync_o)
+  );
+
+  // A BIST start is refused while the sequencer runs or a RUN is accepted in
+  // the same cycle (sequencer specification, section 17).
+  elver_mbist_top u_mbist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seq_running_i   (seq_busy),
+      .apb_psel_i      (region_psel[MBIST_SLAVE]),
+      .apb_penable_i   (region_penable),
+      .apb_pwrite_i    (region_pwrite),
+      .apb_paddr_i     (region_paddr),
+      .apb_pwdata_i    (region_pwdata),
+      .apb_prdata_o    (mbist_prdata),
+      .apb_pready_o    (mbist_pready),
+      .apb_pslverr_o   (mbist_pslverr),
+      .bist_start_i    (bist_start),
+      .bist_result_o   (bist_result),
+      .irq_o           (bist_irq_o),
+      .prog_test_mode_o(mtest_prog_bus.test_mode),
+      .prog_we_o       (mtest_prog_bus.we),
+      .prog_waddr_o    (mtest_prog_bus.waddr),
+      .prog_wdata_o    (mtest_prog_bus.wdata),
+      .prog_raddr_o    (mtest_prog_bus.raddr),
+      .prog_rdata_i    (mtest_prog_bus.rdata),
+      .cap_test_mode_o (mtest_cap_bus.test_mode),
+      .cap_we_o        (mtest_cap_bus.we),
+      .cap_waddr_o     (mtest_cap_bus.waddr),
+      .cap_wdata_o     (mtest_cap_bus.wdata),
+      .cap_raddr_o     (mtest_cap_bus.raddr),
+      .cap_rdata_i     (mtest_cap_bus.rdata)
   );
 
 endmodule

@@ -34,6 +34,23 @@ rtl/jtag/elver_jtag_pkg.sv
 rtl/jtag/elver_jtag_tap_ctrl.sv
 rtl/jtag/elver_jtag_tap.sv
 rtl/jtag/elver_cmd_arb.sv
+rtl/hkmon/elver_hkmon_pkg.sv
+rtl/hkmon/elver_hkmon_cfg_if.sv
+rtl/hkmon/elver_hkmon_limit.sv
+rtl/hkmon/elver_hkmon_eval.sv
+rtl/hkmon/elver_hkmon_regs.sv
+rtl/hkmon/elver_hkmon_top.sv
+rtl/tsync/elver_tsync_pkg.sv
+rtl/tsync/elver_tsync_cfg_if.sv
+rtl/tsync/elver_tsync_filter.sv
+rtl/tsync/elver_tsync_ctrl.sv
+rtl/tsync/elver_tsync_regs.sv
+rtl/tsync/elver_tsync_top.sv
+rtl/mbist/elver_mbist_pkg.sv
+rtl/mbist/elver_mbist_cfg_if.sv
+rtl/mbist/elver_mbist_regs.sv
+rtl/mbist/elver_mbist_ctrl.sv
+rtl/mbist/elver_mbist_top.sv
 rtl/sys/elver_sys_pkg.sv
 rtl/sys/elver_apb_dec.sv
 rtl/sys/elver_sys_top.sv
