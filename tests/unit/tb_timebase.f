@@ -2,5 +2,7 @@ rtl/elver_pkg.sv
 rtl/elver_time_if.sv
 rtl/elver_tload_if.sv
 rtl/elver_timebase.sv
+rtl/checkers/elver_timebase_chk.sv
+rtl/checkers/timebase_binds.sv
 tests/unit/tb_unit_shell.sv
 tests/unit/tb_timebase.sv

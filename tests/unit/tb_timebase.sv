@@ -1,6 +1,7 @@
-// Unit bench for elver_timebase: prescaler, fine and coarse are compared each
-// cycle with a reference written from the elver-seq specification, "Time
-// base".
+// Unit bench for elver_timebase: prescaler, fine and coarse, the time-load
+// port's registers and host_load are compared each cycle with a reference
+// written from the elver-seq specification, "Time base" (section 11) and
+// "Companion hooks", time load (section 17).
 module tb_timebase_env
   import elver_pkg::*;
 #(
@@ -19,11 +20,6 @@ module tb_timebase_env
   elver_tload_if tload_bus ();
   logic rst_n;
 
-  // No time-load port load in this bench.
-  assign tload_bus.load = 1'b0;
-  assign tload_bus.load_coarse = '0;
-  assign tload_bus.load_fine = '0;
-
   elver_timebase #(
       .FINE_DIV_P(DIV)
   ) dut (
@@ -34,9 +30,19 @@ module tb_timebase_env
   );
 
   // ------------------------------------------------------------ reference
+  // Section 11: on one edge the host LOAD_TIME wins over the time-load port,
+  // which wins over a due tick; the losers are lost. Either load restarts
+  // the prescaler at 0.
   logic [COARSE_W-1:0] ref_coarse;
   logic [  FINE_W-1:0] ref_fine;
   logic [ PRESC_W-1:0] ref_presc;
+  // The port's load acted on the edge that began the cycle (section 17: a
+  // WAIT_TIME that such a load jumps past is LATE).
+  logic                ref_port_loaded;
+
+  always_ff @(posedge clk) begin
+    ref_port_loaded <= rst_n && !time_bus.load && tload_bus.load;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -44,9 +50,12 @@ module tb_timebase_env
       ref_fine   <= '0;
       ref_presc  <= '0;
     end else if (time_bus.load) begin
-      // The load wins over a tick due on the same edge.
       ref_coarse <= time_bus.load_coarse;
       ref_fine   <= time_bus.load_fine;
+      ref_presc  <= '0;
+    end else if (tload_bus.load) begin
+      ref_coarse <= tload_bus.load_coarse;
+      ref_fine   <= tload_bus.load_fine;
       ref_presc  <= '0;
     end else if (ref_presc == PRESC_W'(DIV - 1)) begin
       ref_presc <= '0;
@@ -61,10 +70,16 @@ module tb_timebase_env
   int unsigned cycle;
   int unsigned loads;
   int unsigned loads_on_tick;
+  int unsigned port_loads;
+  int unsigned port_loads_on_tick;
+  int unsigned port_lost;
+  int unsigned port_lost_on_tick;
+  int unsigned port_in_reset;
   int unsigned fine_wraps;
   int unsigned coarse_wraps;
   int unsigned free_running_wraps;
   int unsigned last_load_cycle;
+  int unsigned last_port_cycle;
 
   initial begin
     cycle = 0;
@@ -87,10 +102,17 @@ module tb_timebase_env
   logic [COARSE_W-1:0] last_coarse;
   logic last_was_load;
 
+  // Called before the stimulus of the cycle changes: host_load reflects the
+  // host load driven for this cycle.
   task automatic check_outputs();
     check("presc", 32'(time_bus.presc), 32'(ref_presc));
     check("fine", 32'(time_bus.fine), 32'(ref_fine));
     check("coarse", time_bus.coarse, ref_coarse);
+    check("tload.presc", 32'(tload_bus.presc), 32'(ref_presc));
+    check("tload.fine", 32'(tload_bus.fine), 32'(ref_fine));
+    check("tload.coarse", tload_bus.coarse, ref_coarse);
+    check("tload.host_load", 32'(tload_bus.host_load), 32'(time_bus.load));
+    check("port_loaded", 32'(time_bus.port_loaded), 32'(ref_port_loaded));
     if (!last_was_load && last_fine == '1 && ref_fine == '0) begin
       fine_wraps++;
       if (last_coarse == '1 && ref_coarse == '0) coarse_wraps++;
@@ -100,41 +122,78 @@ module tb_timebase_env
   endtask
 
   // ------------------------------------------------------------ stimulus
+  function automatic logic [FINE_W+COARSE_W-1:0] pick_time();
+    logic [COARSE_W-1:0] coarse_value;
+    logic [  FINE_W-1:0] fine_value;
+    case ($urandom % 4)
+      // Just before a fine wrap, with the coarse counter about to wrap too.
+      0: begin
+        coarse_value = $urandom % 2 == 0 ? '1 : $urandom;
+        fine_value   = 16'hFFFF - FINE_W'($urandom % 3);
+      end
+      1: begin
+        coarse_value = $urandom;
+        fine_value   = 16'hFFFF;
+      end
+      default: begin
+        coarse_value = $urandom;
+        fine_value   = FINE_W'($urandom);
+      end
+    endcase
+    return {coarse_value, fine_value};
+  endfunction
+
   task automatic drive_load();
     time_bus.load   = 1'b1;
     last_load_cycle = cycle;
     loads++;
     if (ref_presc == PRESC_W'(DIV - 1)) loads_on_tick++;
-    case ($urandom % 4)
-      // Just before a fine wrap, with the coarse counter about to wrap too.
-      0: begin
-        time_bus.load_coarse = $urandom % 2 == 0 ? '1 : $urandom;
-        time_bus.load_fine   = 16'hFFFF - FINE_W'($urandom % 3);
-      end
-      1: begin
-        time_bus.load_coarse = $urandom;
-        time_bus.load_fine   = 16'hFFFF;
-      end
-      default: begin
-        time_bus.load_coarse = $urandom;
-        time_bus.load_fine   = FINE_W'($urandom);
-      end
-    endcase
+    {time_bus.load_coarse, time_bus.load_fine} = pick_time();
+  endtask
+
+  // A one-cycle request on the time-load port. When it meets a host load,
+  // its value differs from the host's in every bit, so that the source that
+  // acted shows in coarse and fine.
+  task automatic drive_port_load();
+    tload_bus.load = 1'b1;
+    last_port_cycle = cycle;
+    {tload_bus.load_coarse, tload_bus.load_fine} = pick_time();
+    if (time_bus.load) begin
+      tload_bus.load_coarse = ~time_bus.load_coarse;
+      tload_bus.load_fine   = ~time_bus.load_fine;
+      port_lost++;
+      if (ref_presc == PRESC_W'(DIV - 1)) port_lost_on_tick++;
+    end else if (rst_n) begin
+      port_loads++;
+      if (ref_presc == PRESC_W'(DIV - 1)) port_loads_on_tick++;
+    end else begin
+      port_in_reset++;
+    end
   endtask
 
   initial begin
+    bit tick_due;
     void'($urandom(SEED));
     done = 1'b0;
     rst_n = 1'b0;
     time_bus.load = 1'b0;
     time_bus.load_coarse = '0;
     time_bus.load_fine = '0;
+    tload_bus.load = 1'b0;
+    tload_bus.load_coarse = '0;
+    tload_bus.load_fine = '0;
     loads = 0;
     loads_on_tick = 0;
+    port_loads = 0;
+    port_loads_on_tick = 0;
+    port_lost = 0;
+    port_lost_on_tick = 0;
+    port_in_reset = 0;
     fine_wraps = 0;
     coarse_wraps = 0;
     free_running_wraps = 0;
     last_load_cycle = 0;
+    last_port_cycle = 0;
     last_was_load = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -143,28 +202,50 @@ module tb_timebase_env
     while (cycle < RUN_CYCLES) begin
       @(negedge clk);
       check_outputs();
-      last_was_load = time_bus.load;
+      last_was_load = time_bus.load || tload_bus.load || !rst_n;
       time_bus.load = 1'b0;
+      tload_bus.load = 1'b0;
       // The load operands carry garbage outside a load cycle.
       time_bus.load_coarse = $urandom;
       time_bus.load_fine = FINE_W'($urandom);
+      tload_bus.load_coarse = $urandom;
+      tload_bus.load_fine = FINE_W'($urandom);
       rst_n = 1'b1;
       if (cycle == FREE_CYCLES) free_running_wraps = fine_wraps;
+      tick_due = ref_presc == PRESC_W'(DIV - 1);
       // A load lands on a due tick often, and at random otherwise; the
       // host needs six bytes of 32 cycles per load, so loads are far apart.
       if (cycle > FREE_CYCLES && cycle > last_load_cycle + 200) begin
-        if (ref_presc == PRESC_W'(DIV - 1) && $urandom % 3 == 0) drive_load();
+        if (tick_due && $urandom % 3 == 0) drive_load();
         else if ($urandom % (4 * DIV + 200) == 0) drive_load();
         else if ($urandom % 100000 == 0) rst_n = 1'b0;
       end
+      // Port requests are one-cycle pulses, never in two cycles in a row:
+      // half of the host loads meet one, the others fall on due ticks or at
+      // random, and a few meet a reset.
+      if (cycle > FREE_CYCLES && cycle > last_port_cycle + 1) begin
+        if (time_bus.load) begin
+          if ($urandom % 2 == 0) drive_port_load();
+        end else if (cycle > last_port_cycle + 100) begin
+          if ($urandom % (20 * (2 * DIV + 100)) == 0) begin
+            rst_n = 1'b0;
+            drive_port_load();
+          end else if (tick_due && $urandom % 3 == 0) drive_port_load();
+          else if ($urandom % (2 * DIV + 100) == 0) drive_port_load();
+        end
+      end
     end
     $display(
-        "tb_timebase FINE_DIV %0d: %0d cycles, %0d loads (%0d on a due tick), %0d fine wraps, %0d coarse wraps",
+        "tb_timebase FINE_DIV %0d: %0d cycles, %0d host loads (%0d on a due tick), %0d fine wraps, %0d coarse wraps",
         DIV, cycle, loads, loads_on_tick, fine_wraps, coarse_wraps);
+    $display(
+        "  time-load port: %0d loads (%0d on a due tick), %0d lost to a host load (%0d on a due tick), %0d in reset",
+        port_loads, port_loads_on_tick, port_lost, port_lost_on_tick, port_in_reset);
     if (FREE_CYCLES > 65536 * DIV)
       $display("  %0d fine wrap(s) from reset before any load", free_running_wraps);
     if (loads == 0 || loads_on_tick == 0 || fine_wraps == 0 || coarse_wraps == 0 ||
-        (FREE_CYCLES > 65536 * DIV && free_running_wraps == 0)) begin
+        port_loads == 0 || port_loads_on_tick == 0 || port_lost == 0 || port_lost_on_tick == 0 ||
+        port_in_reset == 0 || (FREE_CYCLES > 65536 * DIV && free_running_wraps == 0)) begin
       $display("FAIL tb_timebase: a required case was never exercised (FINE_DIV %0d)", DIV);
       $fatal(1, "tb_timebase coverage");
     end
