@@ -400,6 +400,9 @@ module tb_tsync_env
       else saw("load_nearest");
       if (ref_model.ev_second) saw("accepted_with_second");
     end
+    if (ref_model.ev_second && !ref_model.ev_accept)
+      saw(ref_model.state == ST_ARMED ? "second_counted_armed" : "second_counted");
+    if (ref_model.ev_second_disarmed && ref_model.desync_cnt != 0) saw("second_held_disarmed");
     if (ref_model.ev_accept && ref_model.state == ST_TRACKING && ref_model.window_count == 1)
       saw("tracking");
     if (ref_model.ev_reject) saw("rejected");
@@ -681,11 +684,62 @@ module tb_tsync_env
     set_config(1'b0, 1'b0);
   endtask
 
-  // Windows with T >= P (lower bound 1) and T = 0 (one cycle).
+  // Windows with T >= P (lower bound 1) and T = 0 (one cycle), and at the
+  // field limits: the widest tolerance (every pulse inside) and the longest
+  // period (every pulse early).
   task automatic phase_window_edges();
     phase_continuous(1'b0, 20, 25, 30);
     phase_continuous(1'b1, 30, 0, 40);
     phase_continuous(1'b0, 16, 8, 40);
+    set_config(1'b1, 1'b0);
+    set_filter(1);
+    set_window(5, 24'hFF_FFFF);
+    apb_write(REG_CMD, CMD_ARM);
+    apb_drain();
+    pg_width_min = 1;
+    pg_width_max = 3;
+    pg_jitter = 3;
+    start_pulses(37, 5);
+    wait_cycles(2000);
+    read_all();
+    apb_drain();
+    set_config(1'b1, 1'b0);
+    set_window(28'hFFF_FFFF, 24'h0);
+    apb_write(REG_CMD, CMD_ARM);
+    apb_drain();
+    start_pulses(37, 5);
+    wait_cycles(2000);
+    read_all();
+    apb_write(REG_CMD, CMD_STOP);
+    apb_drain();
+    pg_on = 1'b0;
+  endtask
+
+  // Pulses held far longer than the filter: at the longest filter, one
+  // cycle short of it and equal to it; and a level held past the count's
+  // limit of 2^17 - 1 cycles, which must not be detected again.
+  task automatic phase_long_pulses();
+    set_config(1'b1, 1'b0);
+    set_filter(16'hFFFF);
+    set_window(20, 5);
+    apb_write(REG_CMD, CMD_ARM);
+    apb_drain();
+    pulses.delete();
+    schedule(cycle + 5, 16'hFFFE);
+    wait_cycles(16'hFFFE + 100);
+    schedule(cycle + 5, 16'hFFFF);
+    wait_cycles(16'hFFFF + 100);
+    read_all();
+    apb_drain();
+    set_config(1'b1, 1'b0);
+    set_filter(3);
+    apb_write(REG_CMD, CMD_ARM);
+    apb_drain();
+    schedule(cycle + 5, 140_000);
+    wait_cycles(140_100);
+    read_all();
+    apb_write(REG_CMD, CMD_STOP);
+    apb_drain();
   endtask
 
   // Desync: tracking, then no pulse while coarse seconds pass; the next
@@ -704,8 +758,15 @@ module tb_tsync_env
     wait_cycles(1000);
     pg_on   = 1'b0;
     // Coarse seconds: host loads just before the fine wrap, or time jumps.
+    // A STOP holds the count and a new ARM lets it run on; then desync.
     host_pm = CORE_TIME ? 2000 : 0;
     jump_pm = CORE_TIME ? 0 : 2000;
+    for (int k = 0; k < 4000 && ref_model.desync_cnt == 0; k++) wait_cycles(10);
+    apb_write(REG_CMD, CMD_STOP);
+    apb_drain();
+    wait_cycles(3000);
+    apb_write(REG_CMD, CMD_ARM);
+    apb_drain();
     for (int k = 0; k < 400 && ref_model.desync_cnt < NB; k++) wait_cycles(100);
     wait_cycles(500);
     read_all();
@@ -894,6 +955,7 @@ module tb_tsync_env
     phase_desync();
     if (!CORE_TIME) phase_drift_edges();
     if (SATURATE) phase_saturation();
+    if (SATURATE) phase_long_pulses();
     phase_random();
     wait_cycles(20);
     report = "";
@@ -932,6 +994,9 @@ module tb_tsync_env
     require("hook_miss_stop");
     require("hook_miss_arm");
     require("hook_reject_stop");
+    require("second_counted");
+    require("second_counted_armed");
+    require("second_held_disarmed");
     if (!CORE_TIME) begin
       require("drift_half_second");
       require("accepted_with_second");

@@ -79,7 +79,7 @@ package tb_tsync_ref_pkg;
 
     // ------------------------------------- what the last step decided
     bit ev_det, ev_accept, ev_reject, ev_miss, ev_desync, ev_second, ev_load_lost_d;
-    bit ev_load_lost_d1, ev_desync_clear, ev_half_second, ev_load_preset;
+    bit ev_load_lost_d1, ev_desync_clear, ev_half_second, ev_load_preset, ev_second_disarmed;
     logic signed [31:0] ev_drift;
 
     function new(int unsigned fine_div_value, int unsigned nb_value);
@@ -140,6 +140,7 @@ package tb_tsync_ref_pkg;
       ev_desync_clear = 1'b0;
       ev_half_second = 1'b0;
       ev_load_preset = 1'b0;
+      ev_second_disarmed = 1'b0;
       ev_drift = '0;
     endfunction
 
@@ -301,6 +302,7 @@ package tb_tsync_ref_pkg;
       ev_miss = missed;
       ev_desync = desync_event;
       ev_second = second && state != ST_DISARMED;
+      ev_second_disarmed = second && state == ST_DISARMED;
       ev_load_lost_d = accept && host_load;
       ev_load_lost_d1 = load_o && host_load;
       ev_desync_clear = accept && desync;
