@@ -38,6 +38,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+| time sync driving the time base | `elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv` | `smtbmc yices`, depth 6; cover depth 16 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -232,6 +233,50 @@ Concurrent SVA counterparts: in `elver_host_chk` (bound into
 `elver_spi_slave_chk` (bound into `elver_spi_slave`, reading its synchronized
 SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
 `a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
+
+## Time sync driving the time base (`elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv`)
+
+The harness holds `elver_tsync_top` with its time-load pins wired to an
+`elver_timebase`, as the system top connects them. `sync_i`, the APB pins
+and the host LOAD_TIME (load, coarse, fine) are free in every cycle; no APB
+protocol is assumed. The harness runs at FINE_DIV_P = 4 and
+NB_SECOND_DESYNC_P = 3 (the properties do not depend on either; the small
+values keep the time base's and the desync counter's compare logic small).
+"Accepted" is the control unit's decision of the cycle, read by
+hierarchical reference (`u_tsync.u_ctrl.accept`).
+
+| assertion | property |
+|---|---|
+| `a_accept_request` | the time-load request is high exactly in the cycle after an accepted pulse with no host load in the decision cycle (time-sync page, sections 4 and 6) |
+| `a_request_fine_zero` | the request's fine value is 0 (time-sync page, section 2) |
+| `a_sync_load_zero` | after a request that no host load overrides, fine time and prescaler are 0 and coarse is the requested value (sequencer specification, sections 11 and 17) |
+| `a_one_source` | after every edge the time base holds the value of exactly one source, the winner by priority host LOAD_TIME, time-load port, tick: never a mix of two loads, never a tick on top of a load (section 11) |
+
+Together: an accepted pulse whose load is not lost leaves fine time and
+prescaler at 0 on the edge after its request (edge L = d+2), and at most one
+load source acts on an edge.
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 6; cover run depth 16 |
+| result | PASS, successful proof by k-induction; no strengthening needed |
+| cover run | a sync load, a sync load on a due tick (the tick lost), a port load lost to a host load on the same edge, a host load in the decision cycle of an accepted pulse: PASS |
+| assumptions | none: every input is free |
+
+Concurrent SVA counterparts: in `elver_tsync_chk` (bound into
+`elver_tsync_top`) `a_ts_load_after_accept`, `a_ts_load_one_cycle`,
+`a_ts_fine_zero`, `a_ts_coarse_held`; in `elver_timebase_chk` (bound into
+`elver_timebase` by `timebase_binds.sv`) `a_tb_one_source`,
+`a_tb_load_restarts_presc`, `a_tb_host_flag`, `a_tb_port_loaded`,
+`a_tb_port_outputs`. `tb_tsync` and `tb_timebase` run both checkers.
+
+Fault checks, each on its own copy of the RTL:
+
+| fault (deliberate test bug) | proof | SVA fired (bench) | bench |
+|---|---|---|---|
+| the load request ignores a host load in the decision cycle (`load_go = accept`) | FAIL, `a_accept_request` (step 4; UNKNOWN at depth 4, hence depth 6) | `a_ts_load_after_accept` (`tb_tsync`) | `tb_tsync`: `tload_load_o` and the time base differ from the reference |
+| the request's fine value is the prescaler, not 0 | FAIL, `a_request_fine_zero` | `a_ts_fine_zero` (`tb_tsync`) | `tb_tsync`: `tload_fine_o` |
+| the time base lets the port's load win over a host load on the same edge (and then neither acts) | FAIL, `a_one_source` | `a_tb_one_source`, `a_tb_load_restarts_presc` (`tb_tsync`, run on past the first error); `tb_timebase` stops first at its own compare | `tb_timebase`: prescaler; `tb_tsync`: the time base |
 
 ## RAM read conflicts
 
