@@ -222,6 +222,7 @@ module tb_tsync_env
   longint unsigned pg_nominal = 0;
   int unsigned pg_period = 100;
   int unsigned pg_jitter = 0;
+  int unsigned pg_edge = 0;
   int unsigned pg_out = 0;
   int unsigned pg_out_pm = 0;
   int unsigned pg_miss_pm = 0;
@@ -257,7 +258,15 @@ module tb_tsync_env
       if ($urandom_range(999, 0) < pg_miss_pm) begin
         saw("pulse_skipped");
       end else begin
-        offset = longint'($urandom_range(2 * pg_jitter, 0)) - pg_jitter;
+        // On time, at the window's edges (seen from a pulse on time), inside
+        // it, or outside by pg_out.
+        case ($urandom_range(
+            5, 0
+        ))
+          0, 1: offset = 0;
+          2: offset = ($urandom_range(1, 0) ? 1 : -1) * longint'(pg_edge);
+          default: offset = longint'($urandom_range(2 * pg_jitter, 0)) - pg_jitter;
+        endcase
         if ($urandom_range(999, 0) < pg_out_pm) offset = ($urandom_range(1, 0) ? 1 : -1) * pg_out;
         if (longint'(pg_nominal) + offset > longint'(cycle) + 1)
           schedule(longint'(pg_nominal) + offset, pick_width());
@@ -406,6 +415,13 @@ module tb_tsync_env
     if (ref_model.ev_accept && ref_model.state == ST_TRACKING && ref_model.window_count == 1)
       saw("tracking");
     if (ref_model.ev_reject) saw("rejected");
+    if (ref_model.ev_accept && ref_model.ev_tracking) begin
+      if (ref_model.ev_window == ref_model.ev_hi) saw("accept_window_last_cycle");
+      if (ref_model.ev_window == ref_model.ev_lo && ref_model.ev_lo > 1)
+        saw("accept_window_first_cycle");
+    end
+    if (ref_model.ev_reject && ref_model.ev_window + 1 == ref_model.ev_lo)
+      saw("reject_one_cycle_early");
     if (ref_model.ev_miss) saw("missed");
     if (ref_model.ev_desync) saw("desync_set");
     if (ref_model.ev_desync_clear) saw("desync_cleared");
@@ -589,7 +605,8 @@ module tb_tsync_env
     pg_width_min = bench_n - 1;
     pg_width_max = bench_n + 3;
     pg_jitter = tolerance_value / 2;
-    pg_out = tolerance_value + 1 + $urandom_range(2, 0);
+    pg_edge = tolerance_value;
+    pg_out = tolerance_value + 1 + $urandom_range(1, 0);
     pg_out_pm = 150;
     pg_miss_pm = 100;
     pg_extra_pm = 80;
@@ -645,6 +662,7 @@ module tb_tsync_env
     pg_width_min = 3;
     pg_width_max = 4;
     pg_jitter = 2;
+    pg_edge = 4;
     pg_out = 6;
     pg_out_pm = 300;
     pg_miss_pm = 150;
@@ -699,6 +717,7 @@ module tb_tsync_env
     pg_width_min = 1;
     pg_width_max = 3;
     pg_jitter = 3;
+    pg_edge = 0;
     start_pulses(37, 5);
     wait_cycles(2000);
     read_all();
@@ -754,6 +773,7 @@ module tb_tsync_env
     pg_width_min = 1;
     pg_width_max = 2;
     pg_jitter = 5;
+    pg_edge = 20;
     start_pulses(200, 5);
     wait_cycles(1000);
     pg_on   = 1'b0;
@@ -848,6 +868,7 @@ module tb_tsync_env
     pg_width_min = 1;
     pg_width_max = 1;
     pg_jitter = 0;
+    pg_edge = 0;
     start_pulses(2, 3);
     wait_cycles(2 * COUNT_MAX + 200);
     read_all();
@@ -883,6 +904,7 @@ module tb_tsync_env
     pg_width_min = 0;
     pg_width_max = 4;
     pg_jitter = 4;
+    pg_edge = pg_jitter;
     pg_out = 12;
     pg_out_pm = 100;
     pg_miss_pm = 100;
@@ -994,6 +1016,9 @@ module tb_tsync_env
     require("hook_miss_stop");
     require("hook_miss_arm");
     require("hook_reject_stop");
+    require("accept_window_last_cycle");
+    require("accept_window_first_cycle");
+    require("reject_one_cycle_early");
     require("second_counted");
     require("second_counted_armed");
     require("second_held_disarmed");

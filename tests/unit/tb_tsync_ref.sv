@@ -81,6 +81,9 @@ package tb_tsync_ref_pkg;
     bit ev_det, ev_accept, ev_reject, ev_miss, ev_desync, ev_second, ev_load_lost_d;
     bit ev_load_lost_d1, ev_desync_clear, ev_half_second, ev_load_preset, ev_second_disarmed;
     logic signed [31:0] ev_drift;
+    // Window position of the last step's pulse, and its bounds.
+    bit ev_tracking;
+    longint unsigned ev_window, ev_lo, ev_hi;
 
     function new(int unsigned fine_div_value, int unsigned nb_value);
       fine_div = fine_div_value;
@@ -142,6 +145,10 @@ package tb_tsync_ref_pkg;
       ev_load_preset = 1'b0;
       ev_second_disarmed = 1'b0;
       ev_drift = '0;
+      ev_tracking = 1'b0;
+      ev_window = 0;
+      ev_lo = 0;
+      ev_hi = 0;
     endfunction
 
     // ------------------------------------ decisions of the current cycle
@@ -309,6 +316,10 @@ package tb_tsync_ref_pkg;
       ev_half_second = accept && q == second_cycles / 2;
       ev_load_preset = accept && (!mode_continuous || preset_pend);
       ev_drift = drift_new;
+      ev_tracking = state == ST_TRACKING;
+      ev_window = window_count;
+      ev_lo = window_lo();
+      ev_hi = window_hi();
 
       // APB outputs of the next cycle, from this cycle's setup phase.
       rvalue = read_value(paddr, read_err);
