@@ -2,7 +2,7 @@
 [options]
 mode cover
 timeout 120
-depth 16
+depth 20
 
 [engines]
 smtbmc yices

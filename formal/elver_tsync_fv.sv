@@ -74,11 +74,19 @@ module elver_tsync_fv
 
   // Outputs that no property here reads; the instances stay complete.
   logic unused_outputs;
-  assign unused_outputs = ^{apb_prdata, apb_pready, apb_pslverr, irq, desync, time_bus.port_loaded};
+  assign unused_outputs = ^{apb_prdata, apb_pready, apb_pslverr, irq, time_bus.port_loaded};
 
   // The accepted pulse of the decision cycle, by hierarchical reference.
   logic accept;
-  assign accept = u_tsync.u_ctrl.accept;
+  logic reject;
+  logic miss;
+  logic desync_q;
+  logic [15:0] desync_cnt;
+  assign accept     = u_tsync.u_ctrl.accept;
+  assign reject     = u_tsync.u_ctrl.reject;
+  assign miss       = u_tsync.u_ctrl.miss;
+  assign desync_q   = u_tsync.u_ctrl.desync_q;
+  assign desync_cnt = u_tsync.u_ctrl.desync_cnt_q;
 
   logic [COARSE_W-1:0] coarse;
   logic [  FINE_W-1:0] fine;
@@ -114,10 +122,24 @@ module elver_tsync_fv
     end
   end
 
+  // The APB requester's rules (AMBA 3 APB): an access phase follows a setup
+  // phase with the same address, direction and write data.
+  logic        apb_setup_q;
+  logic [11:0] apb_paddr_q;
+  logic        apb_pwrite_q;
+  logic [31:0] apb_pwdata_q;
+  always_ff @(posedge clk_i) begin
+    apb_setup_q  <= apb_psel_i && !apb_penable_i;
+    apb_paddr_q  <= apb_paddr_i;
+    apb_pwrite_q <= apb_pwrite_i;
+    apb_pwdata_q <= apb_pwdata_i;
+  end
+
   // History of the last cycle.
   logic                valid_q;
   logic                accept_go_q;
   logic                port_go_q;
+  logic                request_q;
   logic                port_lost_q;
   logic                tick_lost_q;
   logic [COARSE_W-1:0] port_coarse_q;
@@ -128,6 +150,7 @@ module elver_tsync_fv
     valid_q       <= rst_ni;
     accept_go_q   <= accept && !host_load;
     port_go_q     <= tload_bus.load && !host_load;
+    request_q     <= tload_bus.load;
     port_lost_q   <= tload_bus.load && host_load;
     tick_lost_q   <= tick_due && tload_bus.load && !host_load;
     port_coarse_q <= tload_bus.load_coarse;
@@ -149,6 +172,10 @@ module elver_tsync_fv
     if (first_cycle_q) begin
       assume (!rst_ni);
     end else if (valid_q) begin
+      if (apb_psel_i && apb_penable_i) begin
+        assume (apb_setup_q && (apb_paddr_i == apb_paddr_q) && (apb_pwrite_i == apb_pwrite_q)
+            && (apb_pwdata_i == apb_pwdata_q));
+      end
       // An accepted pulse with no host load raises the load request on the
       // next edge (time-sync page, section 4), fine 0.
       a_accept_request : assert (tload_bus.load == accept_go_q);
@@ -161,11 +188,19 @@ module elver_tsync_fv
       // tick on top of a load.
       a_one_source :
       assert ((coarse == want_coarse_q) && (fine == want_fine_q) && (presc == want_presc_q));
+      // The request is one cycle long; one decision a cycle; desync_o is
+      // high exactly while the count stands at NB_SECOND_DESYNC_P (time-sync
+      // page, sections 4, 7 and 8).
+      a_request_one_cycle : assert (!(request_q && tload_bus.load));
+      a_one_event : assert (!(accept && reject) && !(accept && miss) && !(reject && miss));
+      a_desync_count : assert (desync_q == (desync_cnt == 16'(NB_SECOND_DESYNC_P)));
+      a_desync_pin : assert (desync == desync_q);
       // Reachability of the antecedents, for the cover task.
       c_sync_load : cover (port_go_q);
       c_sync_load_on_tick : cover (tick_lost_q);
       c_port_lost_to_host : cover (port_lost_q);
       c_accept_with_host_load : cover (accept && host_load);
+      c_desync : cover (desync);
     end
   end
 

@@ -238,8 +238,10 @@ SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
 
 The harness holds `elver_tsync_top` with its time-load pins wired to an
 `elver_timebase`, as the system top connects them. `sync_i`, the APB pins
-and the host LOAD_TIME (load, coarse, fine) are free in every cycle; no APB
-protocol is assumed. The harness runs at FINE_DIV_P = 4 and
+and the host LOAD_TIME (load, coarse, fine) are free in every cycle, except
+for the APB requester's rule that an access phase follows a setup phase with
+the same address, direction and write data (AMBA 3 APB; the block decides
+PSLVERR in the setup phase and writes in the access phase). The harness runs at FINE_DIV_P = 4 and
 NB_SECOND_DESYNC_P = 3 (the properties do not depend on either; the small
 values keep the time base's and the desync counter's compare logic small).
 "Accepted" is the control unit's decision of the cycle, read by
@@ -251,6 +253,9 @@ hierarchical reference (`u_tsync.u_ctrl.accept`).
 | `a_request_fine_zero` | the request's fine value is 0 (time-sync page, section 2) |
 | `a_sync_load_zero` | after a request that no host load overrides, fine time and prescaler are 0 and coarse is the requested value (sequencer specification, sections 11 and 17) |
 | `a_one_source` | after every edge the time base holds the value of exactly one source, the winner by priority host LOAD_TIME, time-load port, tick: never a mix of two loads, never a tick on top of a load (section 11) |
+| `a_request_one_cycle` | the time-load request is never high in two cycles in a row (time-sync page, sections 2 and 10) |
+| `a_one_event` | at most one of accepted, rejected and missed in a cycle (sections 5 and 7) |
+| `a_desync_count`, `a_desync_pin` | `desync_o` is high exactly while DESYNC_CNT stands at NB_SECOND_DESYNC_P (section 8) |
 
 Together: an accepted pulse whose load is not lost leaves fine time and
 prescaler at 0 on the edge after its request (edge L = d+2), and at most one
@@ -258,14 +263,14 @@ load source acts on an edge.
 
 | | |
 |---|---|
-| engine | `smtbmc yices`, mode prove, depth 6; cover run depth 16 |
+| engine | `smtbmc yices`, mode prove, depth 6; cover run depth 20 |
 | result | PASS, successful proof by k-induction; no strengthening needed |
-| cover run | a sync load, a sync load on a due tick (the tick lost), a port load lost to a host load on the same edge, a host load in the decision cycle of an accepted pulse: PASS |
-| assumptions | none: every input is free |
+| cover run | a sync load, a sync load on a due tick (the tick lost), a port load lost to a host load on the same edge, a host load in the decision cycle of an accepted pulse, desync (step 16): PASS |
+| assumptions | the APB access-phase rule above; without it `a_request_one_cycle` does not close (UNKNOWN): an access that changes its address after the setup phase writes FILTER while ARMED, and a pulse can then be detected in two cycles in a row |
 
 Concurrent SVA counterparts: in `elver_tsync_chk` (bound into
 `elver_tsync_top`) `a_ts_load_after_accept`, `a_ts_load_one_cycle`,
-`a_ts_fine_zero`, `a_ts_coarse_held`; in `elver_timebase_chk` (bound into
+`a_ts_fine_zero`, `a_ts_coarse_held`, `a_ts_one_event`, `a_ts_desync_count`; in `elver_timebase_chk` (bound into
 `elver_timebase` by `timebase_binds.sv`) `a_tb_one_source`,
 `a_tb_load_restarts_presc`, `a_tb_host_flag`, `a_tb_port_loaded`,
 `a_tb_port_outputs`. `tb_tsync` and `tb_timebase` run both checkers.
@@ -276,6 +281,8 @@ Fault checks, each on its own copy of the RTL:
 |---|---|---|---|
 | the load request ignores a host load in the decision cycle (`load_go = accept`) | FAIL, `a_accept_request` (step 4; UNKNOWN at depth 4, hence depth 6) | `a_ts_load_after_accept` (`tb_tsync`) | `tb_tsync`: `tload_load_o` and the time base differ from the reference |
 | the request's fine value is the prescaler, not 0 | FAIL, `a_request_fine_zero` | `a_ts_fine_zero` (`tb_tsync`) | `tb_tsync`: `tload_fine_o` |
+| an accepted pulse clears the desync count but not `desync_o` | UNKNOWN, `a_desync_count` | `a_ts_desync_accept_clears`, `a_ts_desync_count` (`tb_tsync`) | `tb_tsync`: `desync_o` |
+| the glitch filter one cycle short (`filter_len - 2`; at FILTER 1 the target wraps to the count's limit) | UNKNOWN, `a_request_one_cycle` | none fired before the bench's end | `tb_tsync`: `tload_load_o`, `irq_o` |
 | the time base lets the port's load win over a host load on the same edge (and then neither acts) | FAIL, `a_one_source` | `a_tb_one_source`, `a_tb_load_restarts_presc` (`tb_tsync`, run on past the first error); `tb_timebase` stops first at its own compare | `tb_timebase`: prescaler; `tb_tsync`: the time base |
 
 ## RAM read conflicts
