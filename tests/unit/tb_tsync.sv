@@ -551,6 +551,9 @@ module tb_tsync_env
     apb_write(REG_MISS_CNT, $urandom);
     apb_write(REG_DESYNC_CNT, $urandom);
     apb_write(REG_PERIOD, 32'h0);
+    // PERIOD's field is 0 and the ignored bits above it are not: refused.
+    apb_write(REG_PERIOD, 32'hF000_0000);
+    apb_write(REG_PERIOD, 32'hF000_0123);
     apb_write(REG_IRQ_EN, 32'hFFFF_FFFF);
     apb_write(REG_PRESET, 32'h1234_5678);
     apb_write(REG_FILTER, 32'hFFFF_0003);
