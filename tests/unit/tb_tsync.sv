@@ -297,7 +297,41 @@ module tb_tsync_env
     endcase
   endfunction
 
+  // Latency figure (time-sync page, section 11): core edges from the change
+  // of sync_i to the edge that loads the time base, N + 3 when the change
+  // meets the first edge. The pin changes half a cycle before an edge; the
+  // cycle of the change is kept, the first edge after it counting 1.
+  longint unsigned rise_cycle = 0;
+  longint unsigned accepted_rise = 0;
+  int unsigned accepted_n = 0;
+  int unsigned latency_min = 0;
+  int unsigned latency_max = 0;
+  int unsigned latency_count = 0;
+  bit sync_active_q = 1'b0;
+
+  function automatic void measure_latency(bit port_now, bit host_now, int unsigned filter_now,
+                                          longint unsigned rise_now);
+    if (port_now && !host_now) begin
+      int unsigned edges;
+      edges = int'(cycle + 1 - accepted_rise);
+      if (latency_count == 0 || edges < latency_min) latency_min = edges;
+      if (latency_count == 0 || edges > latency_max) latency_max = edges;
+      latency_count++;
+      if (edges != accepted_n + 3) begin
+        mismatches++;
+        $display("FAIL tb_tsync %s: cycle %0d load %0d edges after the sync_i change, filter %0d",
+                 NAME, cycle, edges, accepted_n);
+      end
+    end
+    if (ref_model.ev_accept) begin
+      accepted_rise = rise_now;
+      accepted_n = filter_now;
+    end
+  endfunction
+
   task automatic drive_cycle();
+    longint unsigned rise_before;
+    int unsigned filter_now;
     bit port_before;
     logic [31:0] port_coarse_before;
     tsync_ref probe;
@@ -312,6 +346,10 @@ module tb_tsync_env
     end
     pulse_tick();
     sync_in = pulse_level();
+    // A pulse decided in this cycle began before it: keep the last rise.
+    rise_before = rise_cycle;
+    if ((sync_in != sync_idle) && !sync_active_q) rise_cycle = cycle;
+    sync_active_q = sync_in != sync_idle;
     // Host load: at random, and on the hooks of an accepted pulse.
     host_load = 1'b0;
     host_coarse = $urandom;
@@ -392,10 +430,12 @@ module tb_tsync_env
     #1;
     port_before = ref_model.load_o;
     port_coarse_before = ref_model.coarse_o;
+    filter_now = ref_model.filter_n();
     ref_model.step(rst_n, sync_in, psel, penable, pwrite, paddr, pwdata, time_coarse, time_fine,
                    time_presc, time_host_load);
     time_step(!rst_n, host_load, host_coarse, host_fine, port_before, port_coarse_before);
     note_events();
+    if (rst_n) measure_latency(port_before, host_load, filter_now, rise_before);
   endtask
 
   function automatic void note_events();
@@ -967,7 +1007,11 @@ module tb_tsync_env
 
   initial begin
     string report;
-    void'($urandom(SEED));
+    int unsigned seed_offset;
+    // +tsync_seed=N moves both environments to other fixed seeds.
+    seed_offset = 0;
+    void'($value$plusargs("tsync_seed=%d", seed_offset));
+    void'($urandom(SEED + 1000 * seed_offset));
     done = 1'b0;
     wait_cycles(4);
     phase_registers();
@@ -987,6 +1031,13 @@ module tb_tsync_env
     foreach (seen[what]) report = {report, $sformatf(" %s=%0d", what, seen[what])};
     $display("tb_tsync %s: %0d cycles, FINE_DIV %0d, NB_SECOND_DESYNC %0d;%s", NAME, cycle, DIV,
              NB, report);
+    $display(
+        "MEASURE tsync_load_latency %s: %0d loads, %0d .. %0d edges after the sync_i change (N + 3)",
+        NAME, latency_count, latency_min, latency_max);
+    if (latency_count == 0) begin
+      mismatches++;
+      $display("FAIL tb_tsync %s: no sync load measured", NAME);
+    end
     require("accepted_one_shot");
     require("accepted_continuous");
     require("accepted_falling_edge");
