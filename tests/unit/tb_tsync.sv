@@ -445,6 +445,8 @@ module tb_tsync_env
       if (ref_model.ev_drift < 0) saw("drift_negative");
       if (ref_model.ev_drift > 0) saw("drift_positive");
       if (ref_model.ev_half_second) saw("drift_half_second");
+      if (!ref_model.mode_continuous)
+        saw(ref_model.ev_pend ? "one_shot_preset_written" : "one_shot_preset_not_written");
       if (ref_model.ev_load_preset) saw("load_preset");
       else saw("load_nearest");
       if (ref_model.ev_second) saw("accepted_with_second");
@@ -1055,6 +1057,8 @@ module tb_tsync_env
     require("drift_positive");
     require("drift_negative");
     require("load_preset");
+    require("one_shot_preset_written");
+    require("one_shot_preset_not_written");
     require("load_nearest");
     require("pslverr");
     require("irq");

@@ -82,7 +82,7 @@ package tb_tsync_ref_pkg;
     bit ev_load_lost_d1, ev_desync_clear, ev_half_second, ev_load_preset, ev_second_disarmed;
     logic signed [31:0] ev_drift;
     // Window position of the last step's pulse, and its bounds.
-    bit ev_tracking;
+    bit ev_tracking, ev_pend;
     longint unsigned ev_window, ev_lo, ev_hi;
 
     function new(int unsigned fine_div_value, int unsigned nb_value);
@@ -146,6 +146,7 @@ package tb_tsync_ref_pkg;
       ev_second_disarmed = 1'b0;
       ev_drift = '0;
       ev_tracking = 1'b0;
+      ev_pend = 1'b0;
       ev_window = 0;
       ev_lo = 0;
       ev_hi = 0;
@@ -317,6 +318,7 @@ package tb_tsync_ref_pkg;
       ev_load_preset = accept && (!mode_continuous || preset_pend);
       ev_drift = drift_new;
       ev_tracking = state == ST_TRACKING;
+      ev_pend = preset_pend;
       ev_window = window_count;
       ev_lo = window_lo();
       ev_hi = window_hi();
