@@ -1,4 +1,3 @@
-rtl/elver_pkg.sv
 -f rtl/mbist/mbist.f
 -f rtl/checkers/mbist_checkers.f
 tests/unit/tb_mbist_fault_pkg.sv

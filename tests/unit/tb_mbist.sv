@@ -18,8 +18,8 @@ module tb_mbist;
   localparam int unsigned SEED = 32'h3a7c_0b15;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned REPORTS_PER_KIND = 4;
-  localparam int unsigned TRIALS_PER_KIND = 24;
-  localparam int unsigned MULTI_TRIALS = 24;
+  localparam int unsigned TRIALS_PER_KIND = 80;
+  localparam int unsigned MULTI_TRIALS = 80;
   localparam int unsigned PROG_DATA_W = 24;
   localparam int unsigned CAP_DATA_W = 40;
 
@@ -135,6 +135,7 @@ module tb_mbist;
 
   // ---------------------------------------------------------- reporting
   int unsigned cycle;
+  int unsigned debug_from = 0;
   int unsigned mismatches;
   int unsigned kind_count[string];
   int unsigned seen[string];
@@ -475,8 +476,20 @@ module tb_mbist;
     // Outputs of this cycle.
     in_op = r_busy && r_t < r_len;
     cur = in_op ? step_at(r_run_bg, r_run_pause, r_t) : '{0, 0, OP_NONE, 0};
+    if (debug_from > 0 && cycle >= debug_from && cycle < debug_from + 40)
+      $display(
+          "debug cycle %0d t %0d: %s e%0d @%0d, port we %b wa %0d ra %0d",
+          cycle,
+          r_t,
+          cur.op.name(),
+          cur.elem,
+          cur.addr,
+          prog_we,
+          prog_waddr,
+          prog_raddr
+      );
     exp_prog = port_of(cur, PROG_W);
-    exp_cap = port_of(cur, CAP_W);
+    exp_cap  = port_of(cur, CAP_W);
     if (checking) begin
       check("prog_test_mode", prog_test_mode, r_busy && r_run_mem[0]);
       check("cap_test_mode", cap_test_mode, r_busy && r_run_mem[1]);
@@ -1129,6 +1142,7 @@ module tb_mbist;
   };
 
   initial begin
+    void'($value$plusargs("debug_from=%d", debug_from));
     void'($urandom(SEED));
     done = 1'b0;
     reset_dut();

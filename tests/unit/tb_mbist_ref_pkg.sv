@@ -127,7 +127,7 @@ package tb_mbist_ref_pkg;
     u -= 2 * WORDS;
     if (u < pause) return step;
     u -= pause;
-    if (u < 8 * WORDS) begin
+    if (u < 6 * WORDS) begin
       step.elem = 2 + u / (2 * WORDS);
       i = (u % (2 * WORDS)) / 2;
       k = u % 2;
@@ -139,7 +139,7 @@ package tb_mbist_ref_pkg;
       step.addr = (step.elem >= 3) ? WORDS - 1 - i : i;
       return step;
     end
-    u -= 8 * WORDS;
+    u -= 6 * WORDS;
     step.elem = 5;
     step.op   = OP_R0;
     step.addr = u;
