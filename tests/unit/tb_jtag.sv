@@ -1,8 +1,9 @@
-// Unit bench for elver_jtag_top: an asynchronous JTAG adapter model, a host
-// model answering every tx_load with a byte of its own, and a cycle reference
-// written from the JTAG page; every output compared on every cycle, and
-// every scan checked again at the adapter (IDCODE, IR capture, BYPASS,
-// STATUS, CMD bytes both ways).
+// Unit bench for elver_jtag_top and the TAP alone: an asynchronous JTAG
+// adapter model, a host model answering every tx_load with a byte of its
+// own, a memory BIST stand-in offering a new result vector every cycle, and
+// a cycle reference written from the JTAG page; every output compared on
+// every cycle, and every scan checked again at the adapter (IDCODE, IR
+// capture, BYPASS, STATUS, MBIST, CMD bytes both ways).
 module tb_jtag;
   import elver_jtag_tap_ref_pkg::*;
   localparam longint CLK_HALF_PS = 10173;
@@ -19,6 +20,10 @@ module tb_jtag;
   localparam logic [3:0] INSTR_IDCODE = 4'h1;
   localparam logic [3:0] INSTR_CMD = 4'h2;
   localparam logic [3:0] INSTR_STATUS = 4'h3;
+  localparam logic [3:0] INSTR_MBIST = 4'h4;
+  // The MBIST start follows the TCK pin rise that enters Run-Test/Idle by
+  // two synchronizer edges, the detection cycle and one flop (section 11).
+  localparam int unsigned MBIST_START_AFTER_RISE = 3;
 
   logic clk;
   logic done;
@@ -98,6 +103,29 @@ module tb_jtag;
       .cmd_refused_o    (refused_b)
   );
 
+  // The TAP alone, with the memory BIST result input driven by the bench
+  // (elver_jtag_top ties it to 0).
+  logic tdo_c;
+  logic tdo_oe_c;
+  logic bist_start_c;
+  logic [31:0] bist_result_c;
+  elver_cmd_if cmd_c ();
+  assign cmd_c.tx_byte = host_tx;
+
+  elver_jtag_tap u_dut_c (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .jtag_tck_i   (tck),
+      .jtag_tms_i   (tms),
+      .jtag_tdi_i   (tdi),
+      .jtag_trst_ni (trst_n),
+      .jtag_tdo_o   (tdo_c),
+      .jtag_tdo_oe_o(tdo_oe_c),
+      .bist_start_o (bist_start_c),
+      .bist_result_i(bist_result_c),
+      .cmd          (cmd_c.front)
+  );
+
   // ------------------------------------------------------- references
   logic exp_tdo_a;
   logic exp_tdo_oe_a;
@@ -129,6 +157,24 @@ module tb_jtag;
   logic ref_rise_b;
   logic ref_fall_b;
   logic ref_test_reset_b;
+  logic exp_bist_start_a;
+  logic exp_bist_start_b;
+  logic exp_tdo_c;
+  logic exp_tdo_oe_c;
+  logic exp_bist_start_c;
+  logic exp_frame_start_c;
+  logic exp_tx_load_c;
+  logic exp_rx_valid_c;
+  logic [7:0] exp_rx_byte_c;
+  logic exp_frame_end_c;
+  logic exp_frame_error_c;
+  logic [3:0] ref_state_c;
+  logic [3:0] ref_instr_c;
+  logic ref_in_frame_c;
+  logic [2:0] ref_bit_count_c;
+  logic ref_rise_c;
+  logic ref_fall_c;
+  logic ref_test_reset_c;
 
   tb_jtag_ref #(
       .IDCODE_P(IDCODE_DEFAULT)
@@ -140,6 +186,8 @@ module tb_jtag;
       .tdi            (tdi),
       .trst_n         (trst_n),
       .tx_byte        (host_tx),
+      .bist_result    (32'h0),
+      .exp_bist_start (exp_bist_start_a),
       .exp_tdo        (exp_tdo_a),
       .exp_tdo_oe     (exp_tdo_oe_a),
       .exp_frame_start(exp_frame_start_a),
@@ -167,6 +215,8 @@ module tb_jtag;
       .tdi            (tdi),
       .trst_n         (trst_n),
       .tx_byte        (host_tx),
+      .bist_result    (32'h0),
+      .exp_bist_start (exp_bist_start_b),
       .exp_tdo        (exp_tdo_b),
       .exp_tdo_oe     (exp_tdo_oe_b),
       .exp_frame_start(exp_frame_start_b),
@@ -182,6 +232,35 @@ module tb_jtag;
       .rise           (ref_rise_b),
       .fall           (ref_fall_b),
       .test_reset     (ref_test_reset_b)
+  );
+
+  tb_jtag_ref #(
+      .IDCODE_P(IDCODE_DEFAULT)
+  ) u_ref_c (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tck            (tck),
+      .tms            (tms),
+      .tdi            (tdi),
+      .trst_n         (trst_n),
+      .tx_byte        (host_tx),
+      .bist_result    (bist_result_c),
+      .exp_bist_start (exp_bist_start_c),
+      .exp_tdo        (exp_tdo_c),
+      .exp_tdo_oe     (exp_tdo_oe_c),
+      .exp_frame_start(exp_frame_start_c),
+      .exp_tx_load    (exp_tx_load_c),
+      .exp_rx_valid   (exp_rx_valid_c),
+      .exp_rx_byte    (exp_rx_byte_c),
+      .exp_frame_end  (exp_frame_end_c),
+      .exp_frame_error(exp_frame_error_c),
+      .state          (ref_state_c),
+      .instruction    (ref_instr_c),
+      .in_frame       (ref_in_frame_c),
+      .bit_count      (ref_bit_count_c),
+      .rise           (ref_rise_c),
+      .fall           (ref_fall_c),
+      .test_reset     (ref_test_reset_c)
   );
 
   tb_jtag_driver #(
@@ -220,6 +299,14 @@ module tb_jtag;
   // Set by any cycle of rst_ni low: the scan in progress is not judged at
   // the adapter (the cycle comparison still is).
   logic rst_seen;
+  // MBIST: start pulses and the cycle of the last, the result vector taken
+  // at the last Capture-DR rise with MBIST selected, and the entries that
+  // must start nothing.
+  int unsigned mbist_starts;
+  int unsigned mbist_start_cycle;
+  logic [31:0] mbist_capture_c;
+  int unsigned mbist_update_ir_tms1;
+  int unsigned mbist_update_dr_idle;
   // Coverage: TAP transitions (state, TMS) at detected rises, instructions
   // scanned, frame endings of each kind.
   bit transition_seen[32];
@@ -240,7 +327,34 @@ module tb_jtag;
     // The host model offers a new byte every cycle; the byte set here is
     // the one sampled on the next rising edge.
     host_tx = 8'($urandom);
+    bist_result_c = $urandom;
     if (checking) begin
+      compare_bit("A bist_start", u_dut.u_jtag_tap.bist_start_o, exp_bist_start_a);
+      compare_bit("B bist_start", u_dut_b.u_jtag_tap.bist_start_o, exp_bist_start_b);
+      compare_bit("C bist_start", bist_start_c, exp_bist_start_c);
+      compare_bit("C tdo", tdo_c, exp_tdo_c);
+      compare_bit("C tdo_oe", tdo_oe_c, exp_tdo_oe_c);
+      compare_bit("C frame_start", cmd_c.frame_start, exp_frame_start_c);
+      compare_bit("C tx_load", cmd_c.tx_load, exp_tx_load_c);
+      compare_bit("C rx_valid", cmd_c.rx_valid, exp_rx_valid_c);
+      compare_bit("C frame_end", cmd_c.frame_end, exp_frame_end_c);
+      compare_bit("C frame_error", cmd_c.frame_error, exp_frame_error_c);
+      if (exp_rx_valid_c && cmd_c.rx_byte !== exp_rx_byte_c)
+        fail($sformatf("C rx_byte %h, expected %h", cmd_c.rx_byte, exp_rx_byte_c));
+      if (u_dut_c.u_tap_ctrl.state_o !== ref_state_c)
+        fail($sformatf("C TAP state %h, expected %h", u_dut_c.u_tap_ctrl.state_o, ref_state_c));
+      if (exp_bist_start_c) begin
+        mbist_starts++;
+        mbist_start_cycle = cycle;
+      end
+      if (ref_rise_c && ref_state_c == ST_CAPTURE_DR && ref_instr_c == INSTR_MBIST)
+        mbist_capture_c = bist_result_c;
+      if (ref_rise_c && ref_state_c == ST_UPDATE_IR && u_ref_c.tms_sync
+          && ref_instr_c == INSTR_MBIST)
+        mbist_update_ir_tms1++;
+      if (ref_rise_c && ref_state_c == ST_UPDATE_DR && !u_ref_c.tms_sync
+          && ref_instr_c == INSTR_MBIST)
+        mbist_update_dr_idle++;
       compare_bit("A tdo", tdo_a, exp_tdo_a);
       compare_bit("A tdo_oe", tdo_oe_a, exp_tdo_oe_a);
       compare_bit("A frame_start", frame_start_a, exp_frame_start_a);
@@ -340,6 +454,12 @@ module tb_jtag;
           fail($sformatf("IDCODE read %h, expected %h", idcode_seen, IDCODE_DEFAULT));
         length = 32;
       end
+      INSTR_MBIST: begin
+        // elver_jtag_top ties the result vector to 0.
+        for (int i = 0; i < 32; i++) idcode_seen[i] = out[i];
+        if (idcode_seen !== 32'h0) fail($sformatf("MBIST read %h in elver_jtag_top", idcode_seen));
+        length = 32;
+      end
       INSTR_STATUS: begin
         if (byte_of(out, 0) !== status_capture)
           fail($sformatf("STATUS read %h, the host offered %h", byte_of(out, 0), status_capture));
@@ -428,6 +548,74 @@ module tb_jtag;
     end
   endtask
 
+  // The TAP alone: scan MBIST into the IR and enter Run-Test/Idle (a start
+  // on the page's cycle), read the result register at the adapter, leave
+  // Update-IR to Select-DR, enter Run-Test/Idle from Update-DR and stay
+  // there (no start).
+  logic tdo_c_at_rise[$];
+  always @(posedge tck) tdo_c_at_rise.push_back(tdo_c);
+
+  task automatic mbist_scans();
+    logic in_bits[$];
+    logic [31:0] seen_value;
+    int unsigned starts_before;
+    int unsigned rti_entry;
+    int unsigned first;
+    // IR scan ending Update-IR -> Run-Test/Idle: one start.
+    starts_before = mbist_starts;
+    u_drv.begin_seq();
+    u_drv.ir_scan(INSTR_MBIST);
+    rti_entry = u_drv.seq_tms.size() - 1;
+    u_drv.run_seq();
+    repeat (6) @(negedge clk);
+    if (mbist_starts != starts_before + 1)
+      fail($sformatf("MBIST IR scan gave %0d starts", mbist_starts - starts_before));
+    else if (mbist_start_cycle != u_drv.seq_rise_cycle[rti_entry] + MBIST_START_AFTER_RISE)
+      fail($sformatf(
+           "MBIST start in cycle %0d, the TCK rise into Run-Test/Idle in cycle %0d",
+           mbist_start_cycle,
+           u_drv.seq_rise_cycle[rti_entry]
+           ));
+    // The result register at the adapter: the vector of the Capture-DR rise,
+    // then TDI delayed by 32; entering Run-Test/Idle from Update-DR and
+    // staying there start nothing.
+    starts_before = mbist_starts;
+    in_bits.delete();
+    repeat (40) in_bits.push_back(1'($urandom));
+    no_pause.delete();
+    u_drv.begin_seq();
+    u_drv.dr_scan(in_bits, no_pause, 1'($urandom), capture_index);
+    repeat ($urandom_range(4)) u_drv.step(1'b0, 1'($urandom));
+    tdo_c_at_rise.delete();
+    u_drv.run_seq();
+    first = u_drv.shift_index[0];
+    for (int i = 0; i < 32; i++) seen_value[i] = tdo_c_at_rise[first+i];
+    if (seen_value !== mbist_capture_c)
+      fail($sformatf("MBIST read %h, the vector at Capture-DR was %h", seen_value, mbist_capture_c
+           ));
+    for (int i = 32; i < 40; i++)
+      if (tdo_c_at_rise[first+i] !== in_bits[i-32]) fail("MBIST: TDI not delayed by 32");
+    // Update-IR left with TMS 1, to Select-DR: no start.
+    u_drv.begin_seq();
+    u_drv.to_idle();
+    u_drv.step(1'b1, 1'b0);  // Select-DR
+    u_drv.step(1'b1, 1'b0);  // Select-IR
+    u_drv.step(1'b0, 1'b0);  // Capture-IR
+    u_drv.step(1'b0, 1'b0);  // Shift-IR
+    for (int i = 0; i < 4; i++) u_drv.step(i == 3, INSTR_MBIST[i]);
+    u_drv.step(1'b1, 1'b0);  // Update-IR
+    u_drv.step(1'b1, 1'b0);  // Select-DR
+    u_drv.step(1'b0, 1'b0);  // Capture-DR
+    u_drv.step(1'b1, 1'b0);  // Exit1-DR
+    u_drv.step(1'b1, 1'b0);  // Update-DR
+    u_drv.step(1'b0, 1'b0);  // Run-Test/Idle
+    u_drv.run_seq();
+    repeat (6) @(negedge clk);
+    if (mbist_starts != starts_before)
+      fail($sformatf(
+           "%0d MBIST starts without an entry from Update-IR", mbist_starts - starts_before));
+  endtask
+
   task automatic random_walk(input int unsigned steps, input logic with_resets);
     u_drv.begin_seq();
     repeat (steps) begin
@@ -468,6 +656,12 @@ module tb_jtag;
     rst_in_frame = 0;
     empty_frames = 0;
     mid_byte_pauses = 0;
+    mbist_starts = 0;
+    mbist_start_cycle = 0;
+    mbist_capture_c = '0;
+    mbist_update_ir_tms1 = 0;
+    mbist_update_dr_idle = 0;
+    bist_result_c = '0;
     repeat (3) @(negedge clk);
     checking = 1'b1;
     repeat (2) @(negedge clk);
@@ -493,6 +687,11 @@ module tb_jtag;
       u_drv.step(1'b1, 1'b0);
       u_drv.run_seq();
       check_dr(INSTR_IDCODE);
+    end
+
+    for (int mode = 0; mode < 4; mode++) begin
+      u_drv.mode = mode;
+      repeat (4) mbist_scans();
     end
 
     // CMD frames: lengths 0 to 7 bytes with mid-byte ends, pauses at byte
@@ -541,6 +740,17 @@ module tb_jtag;
     summary = {
       summary, $sformatf("%0d mid-byte pauses, %0d TCK rises", mid_byte_pauses, u_drv.rises)
     };
+    summary = {
+      summary,
+      $sformatf(
+          ", %0d MBIST starts, %0d Update-IR exits to Select-DR and %0d Update-DR entries into Run-Test/Idle with MBIST",
+          mbist_starts,
+          mbist_update_ir_tms1,
+          mbist_update_dr_idle
+      )
+    };
+    if (mbist_starts < 20 || mbist_update_ir_tms1 < 10 || mbist_update_dr_idle < 10)
+      fail({"coverage: ", summary});
     if (frames_ended < 100 || errors_exit1 < 10 || errors_exit2 < 5 || errors_trst < 5
         || rst_in_frame < 3 || empty_frames < 5 || mid_byte_pauses < 10)
       fail({"coverage: ", summary});

@@ -1,35 +1,39 @@
 // Cycle reference of the JTAG front end, written from the JTAG page: pin
 // synchronizers, detected TCK edges, the sixteen-state TAP, IR, data
-// registers, TDO and the command-port events of CMD frames. Where the page
-// is silent: STATUS takes tx_byte at its Capture-DR rise with no port event.
+// registers, TDO, the command-port events of CMD frames and the MBIST start
+// and result register. Where the page is silent: STATUS takes tx_byte at its
+// Capture-DR rise with no port event.
 module tb_jtag_ref #(
     parameter logic [31:0] IDCODE_P = 32'h1455_3001
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       tck,
-    input  logic       tms,
-    input  logic       tdi,
-    input  logic       trst_n,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        tck,
+    input  logic        tms,
+    input  logic        tdi,
+    input  logic        trst_n,
     // byte the host side presents in this cycle (taken at a tx_load)
-    input  logic [7:0] tx_byte,
-    output logic       exp_tdo,
-    output logic       exp_tdo_oe,
-    output logic       exp_frame_start,
-    output logic       exp_tx_load,
-    output logic       exp_rx_valid,
-    output logic [7:0] exp_rx_byte,
-    output logic       exp_frame_end,
-    output logic       exp_frame_error,
+    input  logic [ 7:0] tx_byte,
+    // memory BIST result vector of this cycle (taken in Capture-DR)
+    input  logic [31:0] bist_result,
+    output logic        exp_bist_start,
+    output logic        exp_tdo,
+    output logic        exp_tdo_oe,
+    output logic        exp_frame_start,
+    output logic        exp_tx_load,
+    output logic        exp_rx_valid,
+    output logic [ 7:0] exp_rx_byte,
+    output logic        exp_frame_end,
+    output logic        exp_frame_error,
     // observability for the benches: state, instruction, frame, bit count,
     // detected edges and test reset of the current cycle
-    output logic [3:0] state,
-    output logic [3:0] instruction,
-    output logic       in_frame,
-    output logic [2:0] bit_count,
-    output logic       rise,
-    output logic       fall,
-    output logic       test_reset
+    output logic [ 3:0] state,
+    output logic [ 3:0] instruction,
+    output logic        in_frame,
+    output logic [ 2:0] bit_count,
+    output logic        rise,
+    output logic        fall,
+    output logic        test_reset
 );
   import elver_jtag_tap_ref_pkg::*;
 
@@ -37,6 +41,7 @@ module tb_jtag_ref #(
   localparam logic [3:0] INSTR_IDCODE = 4'h1;
   localparam logic [3:0] INSTR_CMD = 4'h2;
   localparam logic [3:0] INSTR_STATUS = 4'h3;
+  localparam logic [3:0] INSTR_MBIST = 4'h4;
   localparam logic [3:0] IR_CAPTURE = 4'b0001;
 
   // Two-flop synchronizers (first and second flop) and the TCK edge flop.
@@ -62,6 +67,7 @@ module tb_jtag_ref #(
   logic        tdo_oe_q;
   logic        rx_valid_q;
   logic [ 7:0] rx_byte_q;
+  logic        bist_start_q;
 
   logic        is_cmd;
   logic        leave_dr;
@@ -82,6 +88,7 @@ module tb_jtag_ref #(
     exp_tdo_oe = tdo_oe_q;
     exp_rx_valid = rx_valid_q;
     exp_rx_byte = rx_byte_q;
+    exp_bist_start = bist_start_q;
     state = state_q;
     instruction = instr_q;
     in_frame = frame_q;
@@ -109,16 +116,21 @@ module tb_jtag_ref #(
       tdo_oe_q <= 1'b0;
       rx_valid_q <= 1'b0;
       rx_byte_q <= 8'd0;
+      bist_start_q <= 1'b0;
     end else begin
-      tck_meta   <= tck;
-      tck_sync   <= tck_meta;
-      tck_prev   <= tck_sync;
-      tms_meta   <= tms;
-      tms_sync   <= tms_meta;
-      tdi_meta   <= tdi;
-      tdi_sync   <= tdi_meta;
-      trst_meta  <= trst_n;
-      trst_sync  <= trst_meta;
+      // MBIST start: the detected rise in Update-IR with TMS 0 (entering
+      // Run-Test/Idle) while MBIST is the instruction; high in the next
+      // cycle only (JTAG page, section 11).
+      bist_start_q <= rise && state_q == ST_UPDATE_IR && !tms_sync && instr_q == INSTR_MBIST;
+      tck_meta <= tck;
+      tck_sync <= tck_meta;
+      tck_prev <= tck_sync;
+      tms_meta <= tms;
+      tms_sync <= tms_meta;
+      tdi_meta <= tdi;
+      tdi_sync <= tdi_meta;
+      trst_meta <= trst_n;
+      trst_sync <= trst_meta;
       rx_valid_q <= 1'b0;
       if (test_reset) begin
         state_q  <= ST_RESET;
@@ -141,12 +153,13 @@ module tb_jtag_ref #(
                   frame_q <= 1'b1;
                 end
                 INSTR_STATUS: dr_q[7:0] <= tx_byte;
+                INSTR_MBIST: dr_q <= bist_result;
                 default: dr_q[0] <= 1'b0;
               endcase
             end
             ST_SHIFT_DR: begin
               case (instr_q)
-                INSTR_IDCODE: dr_q <= {tdi_sync, dr_q[31:1]};
+                INSTR_IDCODE, INSTR_MBIST: dr_q <= {tdi_sync, dr_q[31:1]};
                 INSTR_STATUS: dr_q[7:0] <= {tdi_sync, dr_q[7:1]};
                 INSTR_CMD: begin
                   bit_count_q <= bit_count_q + 3'd1;
