@@ -1,0 +1,3 @@
+-f rtl/elver.f
+tests/unit/tb_unit_shell.sv
+tests/unit/tb_ram_test_port.sv
