@@ -1,6 +1,6 @@
 # Formal proofs
 
-Five SymbiYosys proofs of the key control properties of the specification,
+Six SymbiYosys proofs of the key control properties of the specification,
 each by k-induction (`mode prove`) with a cover run (`mode cover`) that shows
 its antecedents are reachable from reset, so that no proof passes vacuously.
 Each harness module instantiates the units under proof, leaves every other
@@ -38,6 +38,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+| memory BIST test ports | `elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 68 to 72 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -232,6 +233,53 @@ Concurrent SVA counterparts: in `elver_host_chk` (bound into
 `elver_spi_slave_chk` (bound into `elver_spi_slave`, reading its synchronized
 SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
 `a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
+
+## Memory BIST test ports (`elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv`)
+
+The harness holds `elver_mbist_top` (controller and APB registers). Every
+input is free after the reset cycle: the APB slave port (any order of PSEL,
+PENABLE, address and data, legal or not), the JTAG start, the sequencer's
+running input and the read data of both memories, so the proof holds for
+any configuration, any start sequence and any memory contents or faults.
+
+| assertion | property |
+|---|---|
+| `a_prog_quiet_idle`, `a_cap_quiet_idle` | with a memory's `test_mode` low, its write enable, write address, write data and read address are 0: the controller drives no memory port outside test mode (memory BIST page, section 2; sequencer specification, section 17) |
+| `a_prog_no_same_edge`, `a_cap_no_same_edge` | in test mode a write cycle never reads the address it writes (sequencer specification, section 15: the macros leave that read undefined) |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove (k-induction), depth 8 |
+| result | PASS, successful proof by k-induction; no strengthening needed |
+| cover run (`btor btormc`) | both memories in test mode, a test write, a read of element M1 at address 1 (after the 64 writes of M0: step 68 at the earliest, hence `skip 68`), test mode left again after a test: PASS |
+| assumptions | none: every input is free |
+
+Concurrent SVA counterparts in `elver_mbist_chk` (bound into
+`elver_mbist_top` by `rtl/checkers/mbist_binds.sv`): `a_prog_quiet_idle`,
+`a_cap_quiet_idle`, `a_prog_no_same_edge`, `a_cap_no_same_edge`; the same
+checker also holds the operation encoding of the page's section 6
+(`a_prog_write_raddr`, `a_cap_write_raddr`, `a_prog_read_quiet`,
+`a_cap_read_quiet`), the lockstep of the two memories (`a_lockstep`), test
+mode entered only on the edge after an accepted start (`a_test_mode_on_start`:
+never while the sequencer runs), reset ending a test (`a_reset_ends_test`)
+and test mode from a flop (`a_test_mode_flop`: its value one step after the
+falling edge equals its value one step after the rising edge, so a
+combinational path from an input that moves at the falling edge shows; an
+input moving at another time would not). The APB protocol is
+`elver_apb_slave_chk`, bound into `elver_mbist_top` as `u_apb_slave_chk`.
+`tb_mbist` runs all of them.
+
+Fault checks (deliberate test bugs, each a one-line change to a copy of
+`rtl/mbist/elver_mbist_ctrl.sv` under `build/`, never to the product; the
+proof and `tb_mbist` with the checkers bound, run on past the first error):
+
+| fault (old text -> new text) | proof | `tb_mbist` and checkers |
+|---|---|---|
+| write cycles read the written address: `(issue_write ? ~issue_pos.addr : issue_pos.addr)` -> `(issue_write ? issue_pos.addr : issue_pos.addr)` | FAIL (base case), `a_prog_no_same_edge`, `a_cap_no_same_edge` | `a_prog_no_same_edge`, `a_prog_write_raddr`; bench: `prog_raddr` in cycle 214 |
+| M4 runs up: `return (elem == ELEM_M3) \|\| (elem == ELEM_M4);` -> `return (elem == ELEM_M3);` | PASS (not a port-quiet or conflict property) | bench: `prog_raddr` and `prog_waddr` at the start of M4 (cycle 662) |
+| the idle program port drives an address: `prog_waddr_q <= '0;` (the not-in-test branch) -> `prog_waddr_q <= issue_pos.addr;` | FAIL (base case and induction), `a_prog_quiet_idle` | `a_prog_quiet_idle`; bench: `prog_idle_port` |
+| both memories failing in one compare record the capture memory: `first_mem_q <= !prog_fail;` -> `first_mem_q <= cap_fail;` | PASS (not a port property) | bench: `bist_result` (FIRST_FAIL.MEM) after the shared stuck-at fault |
+| test mode combinational from the start: `assign mt_prog.test_mode = prog_test_mode_q;` -> `assign mt_prog.test_mode = prog_test_mode_q \|\| accept;` | PASS (the port-quiet properties hold: the port values stay flops) | `a_test_mode_flop`, then `a_test_mode_on_start`; the bench's own compare (at the falling edge, before its inputs propagate) does not see it |
 
 ## RAM read conflicts
 
