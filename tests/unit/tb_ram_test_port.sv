@@ -497,6 +497,75 @@ module tb_ram_test_port;
     simple(C_CLEAR_FLAGS);
   endtask
 
+  // Program writes and reads whose acting byte falls around the first cycle
+  // T of a memory test: one whose RAM access falls in T or later is lost
+  // (a read answers 0), an earlier one completes, and from T on both are
+  // refused with BUSY (section 17).
+  task automatic access_at_test_start();
+    logic [7:0] status[10];
+    logic [7:0] resp[$];
+    logic [PROG_PHYS_W-1:0] pword;
+    int unsigned test_start;
+    string outcome;
+    outcome = "";
+    for (int offset = -6; offset <= 1; offset++) begin
+      write_word(6'd17, 24'h0F0F0F);
+      simple(C_CLEAR_FLAGS);
+      test_start = cycle + 150;
+      fork
+        cmd_frame('{C_WRITE_WORD, 8'd17, 8'hC3, 8'h3C, 8'hA5}, 0, resp, test_start + offset);
+        begin
+          while (cycle < test_start) @(negedge clk);
+          tm_prog = 1'b1;
+        end
+      join
+      if (byte_cycle[4] != test_start + offset) fail("WRITE_WORD byte 4 not on its aimed cycle");
+      tport_read_prog(6'd17, pword);
+      if (pword !== 32'h000F_0F0F && pword !== 32'h00C3_3CA5)
+        fail($sformatf("WRITE_WORD at memory test start, offset %0d: word %h", offset, pword));
+      // The write leaves the host on the edge after byte 4 (section 12), so
+      // its RAM write falls in cycle T for byte 4 in cycle T - 1: lost.
+      if (offset >= -1 && pword !== 32'h000F_0F0F)
+        fail($sformatf("WRITE_WORD byte 4 at T%0d reached the RAM", offset));
+      if (offset < -1 && pword !== 32'h00C3_3CA5)
+        fail($sformatf("WRITE_WORD byte 4 at T%0d, before the test, lost", offset));
+      outcome = {
+        outcome, $sformatf(" w%0d:%s", offset, pword == 32'h000F_0F0F ? "lost" : "written")
+      };
+      tm_prog = 1'b0;
+      repeat (4) @(negedge clk);
+      read_status(status);
+      if (offset >= 0 && !status[ST_BYTE_FLAGS][FLAG_BUSY_BIT])
+        fail($sformatf("WRITE_WORD in memory test, offset %0d: BUSY not set", offset));
+      // READ_WORD of a written word, its byte 1 around T.
+      write_word(6'd17, 24'h5A5A5A);
+      simple(C_CLEAR_FLAGS);
+      test_start = cycle + 150;
+      fork
+        cmd_frame('{C_READ_WORD, 8'd17}, 4, resp, test_start + offset);
+        begin
+          while (cycle < test_start) @(negedge clk);
+          tm_prog = 1'b1;
+        end
+      join
+      tm_prog = 1'b0;
+      repeat (4) @(negedge clk);
+      if ({resp[3], resp[4], resp[5]} != 24'h5A5A5A && {resp[3], resp[4], resp[5]} != 24'h0)
+        fail($sformatf(
+             "READ_WORD at memory test start, offset %0d: %h", offset, {resp[3], resp[4], resp[5]}
+             ));
+      // Likewise a read with byte 1 in cycle T - 1 reads the RAM in cycle T.
+      if (offset >= -1 && {resp[3], resp[4], resp[5]} != 24'h0)
+        fail($sformatf("READ_WORD byte 1 at T%0d answered a word", offset));
+      if (offset < -1 && {resp[3], resp[4], resp[5]} != 24'h5A5A5A)
+        fail($sformatf("READ_WORD byte 1 at T%0d, before the test, answered 0", offset));
+      outcome = {
+        outcome, $sformatf(" r%0d:%s", offset, {resp[3], resp[4], resp[5]} == 24'h0 ? "0" : "word")
+      };
+    end
+    $display("tb_ram_test_port: accesses around the test start (byte cycle - T):%s", outcome);
+  endtask
+
   task automatic core_test();
     logic [7:0] status[10];
     logic [7:0] resp[$];
@@ -593,6 +662,7 @@ module tb_ram_test_port;
     // A reloaded program runs.
     load_program(program_words);
     run_ok();
+    access_at_test_start();
   endtask
 
   initial begin
