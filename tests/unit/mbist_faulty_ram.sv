@@ -66,7 +66,12 @@ module elver_ram_1r1w
   // A write's effects on other words (coupling, decoder faults) are seen by a
   // read of another address on the same edge: the March order has the write
   // of one address before the read of the next.
+  longint edges;
+  initial edges = 0;
+
   always @(posedge clk_i) begin
+    edges++;
+    model.now = edges;
     if (sel_we === 1'b1) begin
       model.write(int'(sel_waddr), word_t'(sel_wdata));
       if (test_mode_i) test_writes++;

@@ -589,7 +589,10 @@ module tb_mbist;
         if ((fail_prog || fail_cap) && r_run_stop) stop_fail = 1'b1;
       end
       cmp_valid = 1'b0;
-      // The operation of this cycle, taken by the memories on this edge.
+      // The operation of this cycle, taken by the memories on this edge,
+      // at the memories' own edge count.
+      ref_prog.now = u_prog_ram.edges + 1;
+      ref_cap.now = u_cap_ram.edges + 1;
       if (in_op) begin
         if (cur.op == OP_W0 || cur.op == OP_W1) begin
           if (r_run_mem[0]) ref_prog.write(cur.addr, exp_prog.wdata);
@@ -790,6 +793,7 @@ module tb_mbist;
     fault.aggr_rise = 1'($urandom);
     fault.force_value = 1'($urandom);
     fault.other_addr = fault.addr;
+    fault.hold_cycles = 0;
     if (kind == FAULT_CF_INV || kind == FAULT_CF_FORCE) begin
       if (other_word) begin
         while (fault.aggr_addr == fault.addr) fault.aggr_addr = $urandom_range(WORDS - 1);
@@ -1052,6 +1056,30 @@ module tb_mbist;
     end
   endtask
 
+  // Retention faults: a cell that decays after H cycles without a write.
+  // Without a pause no cell is held longer than 254 cycles (M2 write to M3
+  // read of address 0), so a hold of 400 is found only with a retention
+  // pause; a pause of 500 holds every cell more than 564 cycles after M0.
+  task automatic test_retention();
+    fault_t fault;
+    for (int n = 0; n < 8; n++) begin
+      for (int with_pause = 0; with_pause < 2; with_pause++) begin
+        fault = random_fault(FAULT_SA0, PROG_W, 1'b1);
+        fault.kind = FAULT_RETENTION;
+        fault.hold_cycles = 400;
+        fault.force_value = 1'($urandom);
+        u_prog_ram.model.add_fault(fault);
+        run_test(2'b01, 3'($urandom_range(7, 1)), 1'b0, with_pause ? 500 : 0);
+        u_prog_ram.model.clear_faults();
+        if (with_pause && !r_prog_fail)
+          mismatch("retention", {"not found with a pause of 500: ", fault_text(fault)});
+        if (!with_pause && r_prog_fail)
+          mismatch("retention", {"found without a pause: ", fault_text(fault)});
+        if (with_pause && r_prog_fail) saw("retention_found_with_pause");
+      end
+    end
+  endtask
+
   // Reset in the middle of tests, at random points.
   task automatic test_reset_in_operation();
     for (int n = 0; n < 6; n++) begin
@@ -1126,6 +1154,7 @@ module tb_mbist;
       "cfg_write_in_test",
       "reset_in_test",
       "result_count_saturated",
+      "retention_found_with_pause",
       "first_fail_elem1",
       "first_fail_elem2",
       "first_fail_elem3",
@@ -1165,6 +1194,7 @@ module tb_mbist;
     for (int unsigned trial = 0; trial < MULTI_TRIALS; trial++)
     fault_trial(kind_of($urandom_range(FAULT_KINDS - 1)), $urandom_range(4, 2), 1'b0, 1'b0);
     test_many_fails();
+    test_retention();
     test_reset_in_operation();
     reset_dut();
     read_results();

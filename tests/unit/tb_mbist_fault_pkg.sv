@@ -22,9 +22,13 @@ package tb_mbist_fault_pkg;
     FAULT_AF_OTHER,
     // The address reaches its own word and another one: writes go to both,
     // a read returns the wired AND of the two.
-    FAULT_AF_TWO
+    FAULT_AF_TWO,
+    // Data retention: a cell not written for hold_cycles cycles or more
+    // reads (and from then on holds) force_value.
+    FAULT_RETENTION
   } fault_kind_e;
 
+  // The classes drawn at random; retention faults are placed by hand.
   localparam int unsigned FAULT_KINDS = 8;
 
   typedef struct {
@@ -39,12 +43,23 @@ package tb_mbist_fault_pkg;
     bit          force_value;
     // Address decoder: the other word reached.
     int unsigned other_addr;
+    // Retention: the hold time after which the cell decays.
+    int unsigned hold_cycles;
   } fault_t;
 
   function automatic string fault_text(fault_t fault);
     case (fault.kind)
       FAULT_SA0, FAULT_SA1, FAULT_TF_UP, FAULT_TF_DOWN:
       return $sformatf("%s at word %0d bit %0d", fault.kind.name(), fault.addr, fault.bit_index);
+      FAULT_RETENTION:
+      return $sformatf(
+          "%s at word %0d bit %0d, to %0d after %0d cycles",
+          fault.kind.name(),
+          fault.addr,
+          fault.bit_index,
+          fault.force_value,
+          fault.hold_cycles
+      );
       FAULT_CF_INV, FAULT_CF_FORCE:
       return $sformatf(
           "%s victim %0d.%0d aggressor %0d.%0d on %s%s",
@@ -70,13 +85,19 @@ package tb_mbist_fault_pkg;
   class fault_mem;
     int unsigned depth;
     int unsigned width;
-    word_t       cells [MAX_WORDS];
-    fault_t      faults[        $];
+    word_t       cells     [MAX_WORDS];
+    fault_t      faults    [        $];
+    // Cycle of each word's last write, and the current cycle, set by the
+    // owner before each operation (retention faults).
+    longint      last_write[MAX_WORDS];
+    longint      now;
 
     function new(int unsigned depth_words, int unsigned width_bits);
       depth = depth_words;
       width = width_bits;
       foreach (cells[i]) cells[i] = '0;
+      foreach (last_write[i]) last_write[i] = 0;
+      now = 0;
     endfunction
 
     function automatic word_t mask();
@@ -89,10 +110,12 @@ package tb_mbist_fault_pkg;
     endfunction
 
     function automatic void copy_from(fault_mem other);
-      depth  = other.depth;
-      width  = other.width;
-      cells  = other.cells;
+      depth = other.depth;
+      width = other.width;
+      cells = other.cells;
       faults = other.faults;
+      last_write = other.last_write;
+      now = other.now;
     endfunction
 
     function automatic void add_fault(fault_t fault);
@@ -143,8 +166,9 @@ package tb_mbist_fault_pkg;
             new_value[faults[i].bit_index] = 1'b1;
         end
       end
-      new_value   = apply_stuck(word, new_value);
-      cells[word] = new_value;
+      new_value        = apply_stuck(word, new_value);
+      cells[word]      = new_value;
+      last_write[word] = now;
       // Coupling: a transition of an aggressor cell in this word.
       foreach (faults[i]) begin
         if ((faults[i].kind == FAULT_CF_INV || faults[i].kind == FAULT_CF_FORCE)
@@ -165,10 +189,21 @@ package tb_mbist_fault_pkg;
       foreach (words[i]) write_word(words[i], data);
     endfunction
 
+    // Retention: a cell held too long has decayed.
+    function automatic void decay(int unsigned word);
+      foreach (faults[i]) begin
+        if (faults[i].kind == FAULT_RETENTION && faults[i].addr == word
+            && now - last_write[word] >= longint'(faults[i].hold_cycles)) begin
+          cells[word][faults[i].bit_index] = faults[i].force_value;
+        end
+      end
+    endfunction
+
     function automatic word_t read(int unsigned addr);
       int unsigned words[$];
       word_t value;
       decode(addr, words);
+      foreach (words[i]) decay(words[i]);
       value = '1;
       foreach (words[i]) value &= apply_stuck(words[i], cells[words[i]]);
       return value & mask();
