@@ -19,7 +19,7 @@ BUILD := build
 FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.sv' -o -name '*.svh' | sort)
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls gls-bist clean
 
 all: lint test elab
 
@@ -194,6 +194,30 @@ gls:
 	  || { grep -v 'sorry: ifnone' $(BUILD)/gls/netlist_build.log | tail -20; exit 1; }
 	vvp -n $(BUILD)/gls/tb_gls.vvp +trace=$(BUILD)/gls/trace.txt | tee $(BUILD)/gls/netlist.log
 	grep -q '^PASS tb_gls' $(BUILD)/gls/netlist.log
+
+# Gate-level memory BIST of the system top from X: tests/gls/tb_gls_bist.sv
+# runs March C- over APB on each memory and background, first on the RTL
+# (Verilator, random initial state), then on the flow's netlist of
+# elver_sys_top in Icarus with the PDK's cell and SRAM models, so that the
+# padding bits of the macros are tested too. Needs make synth
+# BLOCK=elver_sys_top (1_2_yosys.v) or make pnr BLOCK=elver_sys_top
+# (GLS_NETLIST=6_final.v).
+gls-bist: BLOCK = elver_sys_top
+gls-bist:
+	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
+	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth BLOCK=elver_sys_top first" >&2; exit 1; }
+	mkdir -p $(BUILD)/gls_bist
+	verilator --binary --timing -j 2 --top-module tb_gls_bist --timescale 1ns/1ps --x-initial unique \
+	  --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Mdir $(BUILD)/gls_bist/rtl -o tb_gls_bist \
+	  $$(cat rtl/sys/sys.f) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/rtl_build.log 2>&1 \
+	  || { tail -20 $(BUILD)/gls_bist/rtl_build.log; exit 1; }
+	$(BUILD)/gls_bist/rtl/tb_gls_bist +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/gls_bist/rtl.log
+	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/rtl.log
+	iverilog -g2012 -gno-specify -s tb_gls_bist -o $(BUILD)/gls_bist/tb.vvp $(GLS_MODELS) \
+	  $(FLOW_RESULTS)/$(GLS_NETLIST) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/netlist_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(BUILD)/gls_bist/netlist_build.log | tail -20; exit 1; }
+	vvp -n $(BUILD)/gls_bist/tb.vvp | tee $(BUILD)/gls_bist/netlist.log
+	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/netlist.log
 
 # Drain engine throughput (drain engine specification, section 9): sustained
 # records per second with back-to-back SAMPLE records at 0 and 4 wait states,

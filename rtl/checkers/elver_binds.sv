@@ -128,6 +128,7 @@ bind elver_host_ctrl elver_host_chk u_host_chk (
     .ctrl_clear_flags(ctrl.clear_flags),
     .ctrl_run_ok     (ctrl.run_ok),
     .ctrl_state      (ctrl.state),
+    .ctrl_mem_test   (ctrl.mem_test),
     .time_load       (tbase.load),
     .capr_clear_fifo (capr.clear_fifo)
 );

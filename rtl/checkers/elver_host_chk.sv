@@ -1,7 +1,7 @@
-// Host controller checker: no program access while running or in a RUN
-// cycle, and every command acts only on the complete last byte of its own
-// frame (specification section 12, "Commands"), so a frame cut by a CS
-// release starts nothing. Bound into elver_host_ctrl; reads its ports only.
+// Host controller checker: no program access while running, under memory
+// test or in a RUN cycle, and every command acts only on the complete last
+// byte of its own frame (specification sections 12 and 17), so a frame cut by
+// a CS release starts nothing. Bound into elver_host_ctrl; reads its ports.
 module elver_host_chk
   import elver_pkg::*;
 (
@@ -19,6 +19,7 @@ module elver_host_chk
     input logic         ctrl_clear_flags,
     input logic         ctrl_run_ok,
     input state_e       ctrl_state,
+    input logic         ctrl_mem_test,
     input logic         time_load,
     input logic         capr_clear_fifo
 );
@@ -69,9 +70,10 @@ module elver_host_chk
   assign write_act = cmd_rx_valid && (index_q == INDEX_WRITE_ACT) && (cmd_q == CMD_WRITE_WORD);
   assign read_act  = cmd_rx_valid && (index_q == INDEX_ADDR) && (cmd_q == CMD_READ_WORD);
   assign time_act  = cmd_rx_valid && (index_q == INDEX_TIME_ACT) && (cmd_q == CMD_LOAD_TIME);
-  // Refused while running; an address of 64 or more is refused too.
-  assign write_go  = write_act && !running && (32'(addr_q) < PROG_DEPTH);
-  assign read_go   = read_act && !running && (32'(cmd_rx_byte) < PROG_DEPTH);
+  // Refused while running or under memory test; an address of 64 or more is
+  // refused too.
+  assign write_go  = write_act && !running && !ctrl_mem_test && (32'(addr_q) < PROG_DEPTH);
+  assign read_go   = read_act && !running && !ctrl_mem_test && (32'(cmd_rx_byte) < PROG_DEPTH);
 
   // Cycles since reset or the last program access, saturating: the fetch
   // unit needs a RUN at least three cycles after an access.
@@ -128,7 +130,7 @@ module elver_host_chk
   // ------------------------------------- commands act on whole frames
 
   a_host_run_whole :
-  assert property (ctrl_run == (cmd_byte && (cmd_rx_byte == CMD_RUN) && ctrl_run_ok))
+  assert property (ctrl_run == (cmd_byte && (cmd_rx_byte == CMD_RUN) && ctrl_run_ok && !ctrl_mem_test))
   else $error("RUN not from a complete command byte of its own frame");
 
   a_host_abort_whole :
