@@ -167,7 +167,11 @@ pnr:
 # bench fault is not taken for a netlist fault, then on the flow's netlist in
 # Icarus with the PDK's cell and SRAM models. GLS_NETLIST is 1_2_yosys.v
 # (synthesized, left by make synth) or 6_final.v (routed, left by make pnr).
+# It then runs make gls-bist on the system top's netlist.
 GLS_NETLIST ?= 1_2_yosys.v
+# The netlist of elver_sys_top on which make gls then runs the memory BIST
+# (make gls-bist): the synthesized one unless given.
+GLS_BIST_NETLIST ?= 1_2_yosys.v
 GLS_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 GLS_MODELS = $(GLS_STDCELL)/sg13g2_udp.v $(GLS_STDCELL)/sg13g2_stdcell.v \
@@ -194,6 +198,7 @@ gls:
 	  || { grep -v 'sorry: ifnone' $(BUILD)/gls/netlist_build.log | tail -20; exit 1; }
 	vvp -n $(BUILD)/gls/tb_gls.vvp +trace=$(BUILD)/gls/trace.txt | tee $(BUILD)/gls/netlist.log
 	grep -q '^PASS tb_gls' $(BUILD)/gls/netlist.log
+	$(MAKE) gls-bist GLS_NETLIST=$(GLS_BIST_NETLIST)
 
 # Gate-level memory BIST of the system top from X: tests/gls/tb_gls_bist.sv
 # runs March C- over APB on each memory and background, first on the RTL
