@@ -121,7 +121,10 @@ mutants:
 # working folder.
 BLOCK ?= elver_top
 FLOW_BLOCKS := $(basename $(notdir $(wildcard flow/blocks/*.mk)))
-FLOW_WORK ?= /tmp/elver_flow/$(BLOCK)
+FLOW_ROOT ?= /tmp/elver_flow
+FLOW_WORK ?= $(FLOW_ROOT)/$(BLOCK)
+# Where the system top's flow leaves its netlists, for make gls-bist.
+SYS_FLOW_RESULTS = $(FLOW_ROOT)/elver_sys_top/results/ihp-sg13g2/elver_sys/base
 FLOW_NICKNAME = $(if $(filter elver_top,$(BLOCK)),elver,$(BLOCK:_top=))
 FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/$(FLOW_NICKNAME)/base
 FLOW_MAKE = cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
@@ -178,7 +181,7 @@ GLS_MODELS = $(GLS_STDCELL)/sg13g2_udp.v $(GLS_STDCELL)/sg13g2_stdcell.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_64x32_c2.v $(GLS_SRAM)/RM_IHPSG13_2P_64x22_c2.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v
 
-gls: BLOCK = elver_top
+gls: override BLOCK = elver_top
 gls:
 	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
 	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth or make pnr first" >&2; exit 1; }
@@ -207,10 +210,9 @@ gls:
 # padding bits of the macros are tested too. Needs make synth
 # BLOCK=elver_sys_top (1_2_yosys.v) or make pnr BLOCK=elver_sys_top
 # (GLS_NETLIST=6_final.v).
-gls-bist: BLOCK = elver_sys_top
 gls-bist:
-	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
-	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth BLOCK=elver_sys_top first" >&2; exit 1; }
+	@test -f $(SYS_FLOW_RESULTS)/$(GLS_NETLIST) \
+	  || { echo "no netlist $(SYS_FLOW_RESULTS)/$(GLS_NETLIST): run make synth BLOCK=elver_sys_top first" >&2; exit 1; }
 	mkdir -p $(BUILD)/gls_bist
 	verilator --binary --timing -j 2 --top-module tb_gls_bist --timescale 1ns/1ps --x-initial unique \
 	  --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Mdir $(BUILD)/gls_bist/rtl -o tb_gls_bist \
@@ -219,7 +221,7 @@ gls-bist:
 	$(BUILD)/gls_bist/rtl/tb_gls_bist +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/gls_bist/rtl.log
 	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/rtl.log
 	iverilog -g2012 -gno-specify -s tb_gls_bist -o $(BUILD)/gls_bist/tb.vvp $(GLS_MODELS) \
-	  $(FLOW_RESULTS)/$(GLS_NETLIST) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/netlist_build.log 2>&1 \
+	  $(SYS_FLOW_RESULTS)/$(GLS_NETLIST) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/netlist_build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(BUILD)/gls_bist/netlist_build.log | tail -20; exit 1; }
 	vvp -n $(BUILD)/gls_bist/tb.vvp | tee $(BUILD)/gls_bist/netlist.log
 	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/netlist.log
@@ -244,4 +246,4 @@ drain-rate:
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test $(BUILD)/pnr $(BUILD)/gls \
 	  $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/drain_ver
-	rm -rf $(foreach block,$(FLOW_BLOCKS),/tmp/elver_flow/$(block))
+	rm -rf $(foreach block,$(FLOW_BLOCKS),$(FLOW_ROOT)/$(block))
