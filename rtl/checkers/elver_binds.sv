@@ -78,15 +78,22 @@ bind elver_seq_fetch elver_seq_fetch_chk u_seq_fetch_chk (
 );
 
 // Both memories: the RAM checker flags a read of the address written on the
-// same edge; the users' checkers (fetch above, FIFO below) assert that such a
-// word is never used.
+// same edge through whichever port owns the memory; the users' checkers
+// (fetch above, FIFO below) assert that such a word is never used.
 bind elver_ram_1r1w elver_ram_1r1w_chk #(
     .AW(AW)
 ) u_ram_chk (
-    .clk_i  (clk_i),
-    .we_i   (we_i),
-    .waddr_i(waddr_i),
-    .raddr_i(raddr_i)
+    .clk_i       (clk_i),
+    .we_i        (we_i),
+    .waddr_i     (waddr_i),
+    .raddr_i     (raddr_i),
+    .test_mode_i (test_mode_i),
+    .test_we_i   (test_we_i),
+    .test_waddr_i(test_waddr_i),
+    .test_raddr_i(test_raddr_i),
+    .array_we    (array_we),
+    .array_waddr (array_waddr),
+    .array_raddr (array_raddr)
 );
 
 bind elver_cap_fifo elver_cap_fifo_chk u_cap_fifo_chk (
@@ -99,6 +106,8 @@ bind elver_cap_fifo elver_cap_fifo_chk u_cap_fifo_chk (
     .capr_commit       (capr.commit),
     .capr_rewind       (capr.rewind),
     .capr_clear_fifo   (capr.clear_fifo),
+    .mem_test          (mem_test_i),
+    .capr_flush        (capr.flush),
     .capr_clear_flags  (capr.clear_flags),
     .capr_head_valid   (capr.head_valid),
     .capr_level        (capr.level),
@@ -111,6 +120,20 @@ bind elver_cap_fifo elver_cap_fifo_chk u_cap_fifo_chk (
     .cm_ptr_next       (cm_ptr_next),
     .ram_we            (u_ram.we_i),
     .ram_conflict      (u_ram.u_ram_chk.conflict_q)
+);
+
+// The core's seq_busy_o and the memory test seen by both memory owners.
+bind elver_core elver_seq_busy_chk u_seq_busy_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .seq_busy_o    (seq_busy_o),
+    .ctrl_state    (ctrl_bus.state),
+    .ctrl_run      (ctrl_bus.run),
+    .ctrl_run_ok   (ctrl_bus.run_ok),
+    .prog_test_mode(mtest_prog.test_mode),
+    .cap_test_mode (mtest_cap.test_mode),
+    .fetch_mem_test(u_seq_fetch.mem_test_i),
+    .fifo_mem_test (u_cap_fifo.mem_test_i)
 );
 
 bind elver_host_ctrl elver_host_chk u_host_chk (

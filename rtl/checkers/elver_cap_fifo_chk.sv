@@ -1,7 +1,8 @@
 // Capture FIFO checker: pointer order, occupancy bound, the acceptance rules,
 // whole TSTAMP pairs, no record lost without OVERFLOW and the dropped count,
-// and no use of a RAM word read on the edge that wrote it (specification
-// section 8, "FIFO"). Bound into elver_cap_fifo; reads its pointers.
+// the clears (CLEAR_FIFO and every memory test cycle) and no use of a RAM word
+// read on the edge that wrote it (specification, sections 8 and 17). Bound
+// into elver_cap_fifo; reads its pointers.
 module elver_cap_fifo_chk
   import elver_pkg::*;
 (
@@ -14,6 +15,9 @@ module elver_cap_fifo_chk
     input logic                           capr_commit,
     input logic                           capr_rewind,
     input logic                           capr_clear_fifo,
+    // either memory of the core is under memory test
+    input logic                           mem_test,
+    input logic                           capr_flush,
     input logic                           capr_clear_flags,
     input logic                           capr_head_valid,
     input logic [$clog2(CAP_DEPTH)+1-1:0] capr_level,
@@ -41,6 +45,11 @@ module elver_cap_fifo_chk
   logic stored;
   assign stored = ram_we;
 
+  // The FIFO is cleared by the host's CLEAR_FIFO and in every cycle of a
+  // memory test, which keeps OVERFLOW and the dropped count.
+  logic clear;
+  assign clear = capr_clear_fifo || mem_test;
+
   logic single_push;
   assign single_push = push_valid && !push_pair_first && !push_pair_second;
 
@@ -51,8 +60,8 @@ module elver_cap_fifo_chk
 
   // Reference dropped count and OVERFLOW: a single record dropped counts
   // one, a pair dropped at its coarse push two; a push in a CLEAR_FIFO cycle
-  // is discarded, not counted; CLEAR_FLAGS clears first, then the event of
-  // its cycle counts; the count saturates.
+  // or a memory test cycle is discarded, not counted; CLEAR_FLAGS clears
+  // first, then the event of its cycle counts; the count saturates.
   logic [COUNT_W-1:0] lost_q;
   logic               any_lost_q;
   logic               pair_stored_q;
@@ -60,8 +69,8 @@ module elver_cap_fifo_chk
   logic               lost_pair;
   logic [COUNT_W-1:0] lost_base;
   logic [  COUNT_W:0] lost_sum;
-  assign lost_single = single_push && !capr_clear_fifo && !stored;
-  assign lost_pair = push_pair_first && !capr_clear_fifo && !stored;
+  assign lost_single = single_push && !clear && !stored;
+  assign lost_pair = push_pair_first && !clear && !stored;
   assign lost_base = capr_clear_flags ? '0 : lost_q;
   assign lost_sum = {1'b0, lost_base} + (lost_pair ? PAIR_LOST : lost_single ? ONE_LOST : '0);
 
@@ -111,20 +120,28 @@ module elver_cap_fifo_chk
   // ----------------------------------------------------- acceptance rules
 
   a_fifo_accept_single :
-  assert property ((single_push && !capr_clear_fifo) |-> (stored == (level_free < DEPTH_LEVEL)))
+  assert property ((single_push && !clear) |-> (stored == (level_free < DEPTH_LEVEL)))
   else $error("single record stored=%0b at level %0d", stored, level_free);
 
   a_fifo_accept_pair :
-  assert property ((push_pair_first && !capr_clear_fifo) |-> (stored == (level_free <= PAIR_ROOM)))
+  assert property ((push_pair_first && !clear) |-> (stored == (level_free <= PAIR_ROOM)))
   else $error("TSTAMP pair stored=%0b at level %0d", stored, level_free);
 
   a_fifo_pair_whole :
-  assert property ((push_pair_second && !capr_clear_fifo) |-> (stored == pair_stored_q))
+  assert property ((push_pair_second && !clear) |-> (stored == pair_stored_q))
   else $error("TSTAMP pair split: coarse and fine record decided apart");
 
   a_fifo_clear_no_store :
-  assert property (capr_clear_fifo |-> !stored)
-  else $error("record stored in a CLEAR_FIFO cycle");
+  assert property (clear |-> !stored)
+  else $error("record stored in a CLEAR_FIFO or memory test cycle");
+
+  a_fifo_clear_empties :
+  assert property (clear |=> ((capr_level == '0) && !capr_head_valid && !capr_pending))
+  else $error("FIFO not empty after a CLEAR_FIFO or memory test cycle");
+
+  a_fifo_flush :
+  assert property (capr_flush == clear)
+  else $error("flush %b, CLEAR_FIFO %b, memory test %b", capr_flush, capr_clear_fifo, mem_test);
 
   // ---------------------------------------------------- nothing lost
 
@@ -158,6 +175,9 @@ module elver_cap_fifo_chk
 
   c_fifo_clear_fine_push :
   cover property (push_pair_second && capr_clear_fifo && pair_stored_q);
+
+  c_fifo_mem_test_clear :
+  cover property (mem_test && !capr_clear_fifo && $past(capr_level != '0));
 
   c_fifo_rewind_taken :
   cover property (capr_rewind && capr_pending);
