@@ -254,6 +254,25 @@ write drops the fetch unit's word in flight (covers `c_fifo_conflict_masked`,
 proved (`a_head_no_conflict` above). A word read from an unwritten program
 address is replaced by zero in the fetch unit, so its data is not used either.
 
+The flag follows the port that owns the memory (specification, section 17,
+memory test port): in a cycle with `test_mode` high the test port's write
+enable and addresses, otherwise the functional ones. The same checker
+asserts that the wrapper presents exactly those to its array or macros
+(`a_ram_port_select`) and that a memory test controller never reads the
+address it writes on the same edge (`a_ram_test_no_conflict`). The FIFO
+checker takes as its clear the host's CLEAR_FIFO or a memory test of either
+memory, as the FIFO does, and asserts `flush` equal to it and the FIFO empty
+after it (`a_fifo_flush`, `a_fifo_clear_empties`). `elver_seq_busy_chk`
+(bound into `elver_core`) asserts `seq_busy_o` high exactly while RUNNING or
+in the cycle of an accepted RUN (`a_seq_busy`), no RUN accepted under memory
+test or in the two cycles after it (`a_mem_test_refuses_run`) and the memory
+test seen by fetch and FIFO (`a_mem_test_owners`). `elver_sys_hooks_chk`
+(bound into `elver_sys_top`, list `rtl/checkers/sys_checkers.f`) asserts that
+neither `test_mode` rises on the edge after a cycle with `seq_busy_o` high
+(`a_sys_test_mode_after_busy`, `a_sys_cap_test_mode_after_busy`) and that
+`seq_busy_o` is never high under memory test (`a_sys_no_busy_in_test`).
+These properties have no formal proof.
+
 ## Fault checks
 
 Deliberate test bugs, each applied to its own copy of the tree (never to the
@@ -310,7 +329,41 @@ Faults for the capture FIFO, fetch and host port proofs and their SVA:
 | a CS release mid-byte delivers the partial byte | FAIL, `a_byte_after_eight_bits`, `a_no_byte_after_release` | `a_spi_no_byte_after_release` (top bench, `framing`) |
 | a CS release mid-byte is also a frame end | FAIL, `a_release_at_boundary` | `a_spi_release_at_boundary` (and `elver_top_chk`'s `a_cmd_end_exclusive`; top bench, `framing`, run on past the first error) |
 
+Faults for the memory test port checks, each on its own copy of the tree,
+run on a system-top simulation outside `make test` (no bench of the suite
+drives a memory test through the core): a program that fills the FIFO, a
+BIST of the program memory alone with a RUN sent during it, BISTs of both
+memories with a RUN byte in the last test cycle and in each of the four
+cycles after it, a RUN accepted in the cycle of a BIST start, and a BIST
+start while a program runs. On the unchanged tree
+that simulation passes with every checker bound. Named with
+`+verilator+error+limit+20`:
+
+| fault (deliberate test bug) | SVA fired |
+|---|---|
+| the FIFO not cleared under memory test (clear = CLEAR_FIFO only) | `a_fifo_flush`, `a_fifo_clear_empties` |
+| `flush` follows CLEAR_FIFO only | `a_fifo_flush` |
+| the wrapper's test-mode read address taken from the functional port | `a_ram_port_select` |
+| the BIST reads the address it writes (read address not inverted on a write) | `a_ram_test_no_conflict` |
+| `seq_busy_o` without the accepted RUN | `a_seq_busy` |
+| RUN allowed in the second cycle after memory test | `a_mem_test_refuses_run` |
+| the FIFO's memory test from the capture memory's test mode alone | `a_mem_test_owners` |
+| the BIST's busy input tied to `running_o` (RUN in the start cycle) | `a_sys_test_mode_after_busy`, `a_sys_cap_test_mode_after_busy`, `a_sys_no_busy_in_test` |
+| the BIST's busy input tied low (start while running) | the same three |
+
+Faults for the APB decoder checker, on `tb_apb_dec` with the bench's own
+checks disabled (every one also fails the bench with the checker unbound):
+owner kept after completion, region PSEL not gated by PSEL, REGION_PRESENT_P
+ignored, PSLVERR from the decoder only, PRDATA or PREADY not gated by the
+owner, the decoder's PREADY one cycle late, PADDR[0] changed, owner not
+reset, PREADY never passed from a slave, every region 0..3 hit. They fired
+`a_apb_dec_response_owner`, `a_apb_dec_psel_route`, `a_apb_dec_psel_onehot`,
+`a_apb_dec_shared`, `a_apb_dec_void_completes`, `a_apb_dec_no_hang` and
+`a_apb_dec_reset_values`. `m_apb_dec_setup_then_access` fired on a bench
+master that stopped in a setup phase.
+
 New concurrent SVA not yet seen firing on a planted fault:
+`m_apb_dec_access_stable`, `m_apb_dec_access_held` (requester rules);
 `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`, `a_fifo_level_max` (the
 faults planted for them trip another assertion first, or need a reader that
 breaks the read rules, which the benches do not drive), `a_fetch_run_word0` (the restart fault trips `a_fetch_idle_word0`
