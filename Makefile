@@ -49,7 +49,7 @@ lint-slang:
 	slang --top elver_mbist_top -Werror -f rtl/mbist/mbist.f \
 	  $(if $(wildcard rtl/checkers/mbist_checkers.f),-f rtl/checkers/mbist_checkers.f)
 	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
-	  -f rtl/checkers/jtag_checkers.f $(foreach list,$(COMPANION_CHECKERS_F),-f $(list))
+	  -f rtl/checkers/jtag_checkers.f -f rtl/checkers/sys_checkers.f $(foreach list,$(COMPANION_CHECKERS_F),-f $(list))
 	slang --top elver_hkmon_top -Werror -f rtl/hkmon/hkmon.f \
 	  $(if $(wildcard rtl/checkers/hkmon_checkers.f),-f rtl/checkers/hkmon_checkers.f)
 
