@@ -72,7 +72,8 @@ port                      dir width reset notes
 ========================= === ===== ===== ===================================
 ``clk_i``                 in  1     --    49.152 MHz
 ``rst_ni``                in  1     --    synchronous, active low
-``seq_running_i``         in  1     --    the core's ``running_o``
+``seq_running_i``         in  1     --    sequencer busy: the core's
+                                           ``seq_busy_o``
 ``apb_psel_i``            in  1     --    PSEL
 ``apb_penable_i``         in  1     --    PENABLE
 ``apb_pwrite_i``          in  1     --    PWRITE
@@ -398,10 +399,11 @@ every program word counts as unwritten, even after a test of the capture
 memory alone: a RUN without a reload halts with UNWRITTEN at PC 0 (the same
 section). The host reloads the program after a memory test.
 
-A RUN that the core decodes in the start cycle itself is not seen here: its
-``running_o`` rises on edge s+1, the edge on which ``test_mode`` rises. The
-controller does not detect that collision; the core's behaviour in it is
-the sequencer specification's (section 17).
+A RUN that the core accepts in the start cycle itself is seen here: in the
+system top ``seq_running_i`` is the core's ``seq_busy_o``, which is high in
+that cycle as well as while RUNNING (sequencer specification, section 17),
+so the start is refused and the program runs. Driven from ``running_o``
+instead, the RUN and the test would both go ahead on edge s+1.
 
 There is no abort: a test runs to its end edge (section 6) or until
 ``rst_ni``. Reset ends it at once: ``test_mode`` low on the first edge with
@@ -482,7 +484,7 @@ visible in the result vector bit 2.
 
 * In ``elver_sys_top`` the two test ports are the core's ``mtest_prog`` and
   ``mtest_cap`` (sequencer specification, section 17), ``seq_running_i`` is
-  the core's ``running_o``, ``bist_start_i`` and ``bist_result_o`` connect to
+  the core's ``seq_busy_o``, ``bist_start_i`` and ``bist_result_o`` connect to
   the JTAG TAP's ``bist_start_o`` and ``bist_result_i`` (JTAG front end
   specification, section 11), and the APB port is region 0x3 of the system
   APB decoder (system page, section 5).

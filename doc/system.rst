@@ -168,8 +168,8 @@ the master. The response pins are an AND-OR of flops: the slaves' response
 flops gated by the decoder's region flops, and the decoder's own
 flop for an access no slave takes; nothing runs from an input to them.
 ``REGION_PRESENT_P`` marks the regions that have a slave; the system top
-attaches the drain engine at region 0 and, for now, no slave at regions 1 to
-3, whose accesses the decoder completes as for 0x4 to 0xF.
+attaches a slave at each of regions 0 to 3 (the table above). A region
+whose bit is clear is completed by the decoder as 0x4 to 0xF are.
 
 An access to region 0x5 (no slave), setup phase in cycle s::
 
