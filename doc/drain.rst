@@ -551,3 +551,23 @@ throughput claim is made for IDLE_TIME >= 16 only.
   APB bridge decodes PSEL.
 * ``irq_o`` is a level, active high, from a flop.
 * The burst buffer is 512 bits behind ``elver_ram_1r1w`` (a flop array).
+
+Synthesis
+---------
+
+``make synth BLOCK=elver_drain_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_drain_top``
+=============================== =============================================
+cells                           6,741
+cell area                       109,717 um2
+worst setup slack, slow corner  +10.972 ns
+worst path                      the AHB response input ``ahb_hresp_i`` to the written-record count
+=============================== =============================================
+
+No layout was run for this block alone (``make pnr BLOCK=elver_drain_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.

@@ -429,3 +429,27 @@ highest HK record rate                       one per 17 cycles (SAMPLE back
 In the system top, the instruction that issues on edge p+1 (after the
 SAMPLE whose record is the onset) issues and has its first-cycle pin effects
 before the stop on edge p+2 returns the pins to the safe state.
+
+Synthesis
+---------
+
+``make synth BLOCK=elver_hkmon_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_hkmon_top``
+=============================== =============================================
+cells                           7,104
+cell area                       92,375 um2
+worst setup slack, slow corner  +12.353 ns
+worst path                      the sample input ``obs_payload_i`` to the violation counter of HK0's low limit
+=============================== =============================================
+
+The eight limits each have their own comparators, hysteresis adders and
+counter; one record a cycle at most would allow one shared datapath, which
+this version does not do (a quarter of the compare logic).
+
+No layout was run for this block alone (``make pnr BLOCK=elver_hkmon_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.

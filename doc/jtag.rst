@@ -468,6 +468,29 @@ rates that cannot overflow are those of the elver-seq specification
 (section 8, Sustainable rates) with half the drain rate (one record per 320
 cycles instead of 160).
 
+Synthesis
+---------
+
+``make synth BLOCK=elver_jtag_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_jtag_top``
+=============================== =============================================
+cells                           437
+cell area                       7,092 um2
+worst setup slack, slow corner  +14.868 ns
+worst path                      the instruction register to the command port's ``cmd_tx_load_o``
+=============================== =============================================
+
+``elver_jtag_top`` holds the TAP and its data registers; the command-port
+arbiter is synthesized with the system top.
+
+No layout was run for this block alone (``make pnr BLOCK=elver_jtag_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.
+
 11. Memory BIST instruction
 ===========================
 

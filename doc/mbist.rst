@@ -494,3 +494,23 @@ visible in the result vector bit 2.
 * Used alone, ``elver_mbist_top`` drives any pair of 64-word memories with a
   one-cycle synchronous read through the same ports; tie ``seq_running_i``
   and ``bist_start_i`` low if there is no sequencer or TAP.
+
+Synthesis
+---------
+
+``make synth BLOCK=elver_mbist_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_mbist_top``
+=============================== =============================================
+cells                           2,397
+cell area                       33,646 um2
+worst setup slack, slow corner  +13.373 ns
+worst path                      the capture memory's read data to the capture test port's write address register
+=============================== =============================================
+
+No layout was run for this block alone (``make pnr BLOCK=elver_mbist_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.

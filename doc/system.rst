@@ -198,3 +198,44 @@ memory test         the March BIST controller (program and capture memories); th
                     BIST's ``seq_running_i`` is the core's ``seq_busy_o``, so that a
                     RUN accepted in the cycle of a BIST start refuses the start
 =================== =============================================================
+
+7. Synthesis
+============
+
+``make synth BLOCK=elver_sys_top`` (OpenROAD flow to floorplan on IHP
+SG13G2, slow corner, 20.345 ns, 20% of the period as I/O delay on every
+port, the SRAM macros of the sequencer specification, section 15):
+
+================================ ============================================
+figure                           ``make synth BLOCK=elver_sys_top``
+================================ ============================================
+cells                            28,315: 28,312 standard cells and 3 SRAM
+                                 macros
+cell area                        521,608 um2 (131,389 um2 of it macros)
+worst setup slack, slow corner   +9.389 ns
+worst path                       program RAM read data (B_DOUT) through the
+                                 fetch unit's predecode to the written flag
+                                 of the word in flight: the no-bubble fetch
+                                 path of the sequencer, 10.756 ns
+================================ ============================================
+
+Every block alone, from ``make synth BLOCK=<top>`` on the same tree:
+
+================= ======= =========== ========== ==================================
+block             cells   area (um2)  WNS (ns)   worst path
+================= ======= =========== ========== ==================================
+elver_drain_top   6,741   109,717     +10.972    AHB response to the written count
+elver_hkmon_top   7,104   92,375      +12.353    sample input to a violation counter
+elver_tsync_top   5,252   64,447      +8.942     fine time input to the load value
+elver_mbist_top   2,397   33,646      +13.373    capture read data to the test port
+elver_jtag_top    437     7,092       +14.868    instruction register to tx_load
+================= ======= =========== ========== ==================================
+
+No path needs pipelining at this clock: the worst slack of the system top is
+that of the sequencer alone (its routed figures are in the README), and
+every companion block's worst path has more than 8 ns of slack before
+placement. The system top has not been placed and routed
+(``make pnr BLOCK=elver_sys_top`` exists, with a 1120 x 860 um core for
+54% utilization, but was not run), so no routed figure is claimed for it.
+The flow synthesizes without ABC, which leaves more cells than an optimized
+mapping would (see the README).

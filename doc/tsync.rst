@@ -527,6 +527,26 @@ default window                             49,152,000 +/- 4,096 cycles
 desync, default                            60 coarse seconds
 ========================================== ===============================
 
+Synthesis
+---------
+
+``make synth BLOCK=elver_tsync_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_tsync_top``
+=============================== =============================================
+cells                           5,252
+cell area                       64,447 um2
+worst setup slack, slow corner  +8.942 ns
+worst path                      the time base's fine time input to the load value register (nearest second)
+=============================== =============================================
+
+No layout was run for this block alone (``make pnr BLOCK=elver_tsync_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.
+
 12. Integration
 ===============
 
