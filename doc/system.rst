@@ -11,29 +11,40 @@ elver-seq system top
 
 ``elver_sys_top`` is the sequencer core with its companion blocks attached,
 with flat ports. It instantiates ``elver_core`` (the same core as
-``elver_top``, never re-wired) and attaches the front ends to its command
-port and the drain engine to its capture drain port.
+``elver_top``, never re-wired), attaches the front ends to its command port,
+the drain engine to its capture drain port and the HK limit monitor, the
+time sync and the memory BIST to its hooks (sequencer specification,
+section 17), and puts one APB address decoder in front of the four register
+slaves.
 
 ::
 
-       SPI host                                 AHB bus          APB bus
-   sck cs_n mosi | ^ miso                     (master port)    (slave port)
-   +-------------v-+--------------------------------^-------------^-------+
-   | elver_sys_top                                  |             |       |
-   |  +-----------+  +-----+  +----------------+   |             |       |
-   |  | spi_slave |=>| cmd |  |                |   |             |       |
-   |  +-----------+  | arb |=>| elver_core     |   |             |       |
-   |  +-----------+  |     |  | (sequencer     |  +v-------------v-----+ |
-   |  | jtag_tap  |=>|     |  |  units, FIFO,  |  | elver_drain_top    | |
-   |  +-----------+  +-----+  |  owner switch) |  | AHB master, APB    | |
-   |                          |          drain |=>| regs, burst buffer | |
-   |                          |  drain_req_i   |<-| drain_req_o        | |
-   |                          |  drain_owner_o |->| drain_owner_i      | |
-   |                          |  running_o     |->| seq_running_i      | |
-   |                          +-------^----+---+  +---------+----------+ |
-   |                     trig, ADC, DAC|    | running, error, | irq     |
-   +-----------------------------------+----+-----------------+---------+
-         front-end pins (as elver_top)    status pins          irq_o
+      SPI host       JTAG adapter
+       |   ^           |   ^
+   +---v---+-----------v---+-------------------------------------------------+
+   | elver_sys_top                                                           |
+   |  +-----------+   +----------+  cmd port    +--------------------------+ |
+   |  | spi_slave |==>| cmd_arb  |=============>| elver_core               | |
+   |  +-----------+   |          |  abort_o --+ |                          | |
+   |  +-----------+   |          |            +>| ext_stop_i (OR)      <-+ | |
+   |  | jtag_tap  |==>|          |              |                        | | |
+   |  +-----+-----+   +----------+              | push_obs ====+       stop| |
+   |        | MBIST start, result               | drain port <=|==+      | | |
+   |        |                                   | tload <======|==|==+   | | |
+   |        |                +----------------->| mtest_prog,  |  |  |   | | |
+   |        |                |  +-------------->| mtest_cap    |  |  |   | | |
+   |        |                |  | seq_busy_o <--| seq_busy_o   |  |  |   | | |
+   |        v                |  v               +--------------|--|--|---|-+ |
+   |   +---------------------+-----+  +-------+  +-------+  +--v--+--+---+-+ |
+   |   | elver_mbist_top           |  | drain |  | tsync |  | elver_hkmon  | |
+   |   | March C-, test ports      |  | AHB   |  |       |  | _top         | |
+   |   +-------------^-------------+  +-^---+-+  +---^---+  +------^-------+ |
+   |                 |  0x3     0x0     |   |   0x2 |        0x1   |         |
+   |   +-------------+------------------+---|-------+--------------+-------+ |
+   |   | elver_apb_dec: PADDR[15:12] selects a 4 KB region                 | |
+   |   +-------------------------------^-------------------------------------+
+   +-----------------------------------|---|---------------------------------+
+                                 APB slave  AHB master
 
 2. Ports
 ========
