@@ -19,32 +19,33 @@ slaves.
 
 ::
 
-      SPI host       JTAG adapter
-       |   ^           |   ^
-   +---v---+-----------v---+-------------------------------------------------+
-   | elver_sys_top                                                           |
-   |  +-----------+   +----------+  cmd port    +--------------------------+ |
-   |  | spi_slave |==>| cmd_arb  |=============>| elver_core               | |
-   |  +-----------+   |          |  abort_o --+ |                          | |
-   |  +-----------+   |          |            +>| ext_stop_i (OR)      <-+ | |
-   |  | jtag_tap  |==>|          |              |                        | | |
-   |  +-----+-----+   +----------+              | push_obs ====+       stop| |
-   |        | MBIST start, result               | drain port <=|==+      | | |
-   |        |                                   | tload <======|==|==+   | | |
-   |        |                +----------------->| mtest_prog,  |  |  |   | | |
-   |        |                |  +-------------->| mtest_cap    |  |  |   | | |
-   |        |                |  | seq_busy_o <--| seq_busy_o   |  |  |   | | |
-   |        v                |  v               +--------------|--|--|---|-+ |
-   |   +---------------------+-----+  +-------+  +-------+  +--v--+--+---+-+ |
-   |   | elver_mbist_top           |  | drain |  | tsync |  | elver_hkmon  | |
-   |   | March C-, test ports      |  | AHB   |  |       |  | _top         | |
-   |   +-------------^-------------+  +-^---+-+  +---^---+  +------^-------+ |
-   |                 |  0x3     0x0     |   |   0x2 |        0x1   |         |
-   |   +-------------+------------------+---|-------+--------------+-------+ |
-   |   | elver_apb_dec: PADDR[15:12] selects a 4 KB region                 | |
-   |   +-------------------------------^-------------------------------------+
-   +-----------------------------------|---|---------------------------------+
-                                 APB slave  AHB master
+      SPI host     JTAG adapter                          APB master  AHB slave
+       |   ^         |   ^                                     |         ^
+   +---v---+---------v---+-------------------------------------v---------+---+
+   | elver_sys_top                                                       |   |
+   |  +-----------+  +---------+  cmd port  +--------------+  +--------+ |   |
+   |  | spi_slave |=>| cmd_arb |===========>|              |  | apb_   | |   |
+   |  +-----------+  |         |--abort_o-->| ext_stop_i   |  | dec    | |   |
+   |  +-----------+  |         |     OR  +->|              |  +-+-+-+-++ |   |
+   |  | jtag_tap  |=>|         |         |  |              |    | | | |  |   |
+   |  +-----+-----+  +---------+         |  | elver_core   |  0x0| | | |  |   |
+   |        |                            |  |              |     v | | |  |   |
+   |        |                            |  | drain port   |<=>drain=+=+==+   |
+   |        |                            |  |              |       | | |      |
+   |        |                            |  | push_obs     |==>hkmon<+ | |      |
+   |        |                            +--|--------------|---stop  0x1 |    |
+   |        |                               | tload        |<=>tsync<--+ |    |
+   |        |                               |              |       0x2   |    |
+   |        +--MBIST start, result------------------------------>mbist<--+    |
+   |                                        | mtest_prog,  |<=>  ^    0x3     |
+   |                                        | mtest_cap    |     |            |
+   |                                        | seq_busy_o   |-----+            |
+   |                                        +--------------+                  |
+   +--------------------------------------------------------------------------+
+
+Every companion block is its own flat-port top (``elver_drain_top``,
+``elver_hkmon_top``, ``elver_tsync_top``, ``elver_mbist_top``), instantiated
+once; the numbers are the APB regions of section 5.
 
 2. Ports
 ========
