@@ -41,7 +41,7 @@ module elver_hkmon_limit_ref #(
     end else if (sample_valid_i) begin
       if (!violates_o) begin
         streak_q <= '0;
-      end else if (streak_q != STREAK_MAX) begin
+      end else if (streak_q < STREAK_MAX) begin
         streak_q <= streak_q + 5'd1;
       end
     end
