@@ -1,4 +1,4 @@
-# Reset and ABORT to the safe state, proved by k-induction on exec, ADC port and DAC serializer.
+# Reset, ABORT and the external stop request to the safe state, proved by k-induction on exec, ADC port and DAC serializer.
 [options]
 timeout 120
 mode prove

@@ -1,4 +1,4 @@
-# Cover run of the safe-state harness: ABORT while running, mid-DAC and with an OE low, and HALT.
+# Cover run of the safe-state harness: ABORT while running, mid-DAC and with an OE low, HALT, and the external stop request while running, mid-DAC, with ABORT and while stopped.
 [options]
 timeout 120
 mode cover

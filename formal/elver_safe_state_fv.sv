@@ -1,6 +1,6 @@
-// Formal harness: reset and ABORT bring the front-end pins to the safe state,
-// around the units that drive them (exec, ADC port, DAC serializer), with
-// every other input unconstrained.
+// Formal harness: reset, ABORT and the external stop request bring the
+// front-end pins to the safe state, around the units that drive them (exec,
+// ADC port, DAC serializer), with every other input unconstrained.
 module elver_safe_state_fv
   import elver_pkg::*;
 (
@@ -12,6 +12,7 @@ module elver_safe_state_fv
     input logic                  ctrl_run,
     input logic                  ctrl_abort,
     input logic                  ctrl_clear_flags,
+    input logic                  ext_stop_i,
     input logic   [COARSE_W-1:0] time_coarse,
     input logic   [  FINE_W-1:0] time_fine,
     input logic   [ PRESC_W-1:0] time_presc,
@@ -64,7 +65,7 @@ module elver_safe_state_fv
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .trig_i      (trig_i),
-      .ext_stop_i  (1'b0),
+      .ext_stop_i  (ext_stop_i),
       .mem_test_i  (1'b0),
       .instr       (instr_bus.exec),
       .ctrl        (ctrl_bus.core),
@@ -101,16 +102,35 @@ module elver_safe_state_fv
   // The solver's first state is arbitrary; the first cycle is a reset cycle
   // and states before its edge are not reachable ones.
   /* verilator lint_off PROCASSINIT */
-  logic first_cycle_q = 1'b1;
+  logic   first_cycle_q = 1'b1;
   /* verilator lint_on PROCASSINIT */
 
   // History for the properties over time: reset sampled low on the last
   // edge, and ABORT while running one and two cycles ago.
-  logic reset_seen_q;
-  logic abort_seen_q;
-  logic abort_seen_2q;
-  logic abort_dac_q;
-  logic abort_oe_q;
+  logic   reset_seen_q;
+  logic   abort_seen_q;
+  logic   abort_seen_2q;
+  logic   abort_dac_q;
+  logic   abort_oe_q;
+  // External stop request while running, alone and with an ABORT of the
+  // same cycle, one and two cycles ago; and while not running with no RUN,
+  // with the state of that cycle.
+  logic   ext_stop_seen_q;
+  logic   ext_stop_seen_2q;
+  logic   ext_abort_seen_q;
+  logic   ext_stop_dac_q;
+  logic   ext_idle_seen_q;
+  state_e ext_idle_state_q;
+  always_ff @(posedge clk_i) begin
+    ext_stop_seen_q <= rst_ni && ext_stop_i && !ctrl_abort && (ctrl_bus.state == ST_RUNNING);
+    ext_stop_seen_2q <= ext_stop_seen_q;
+    ext_abort_seen_q <= rst_ni && ext_stop_i && ctrl_abort && (ctrl_bus.state == ST_RUNNING);
+    ext_stop_dac_q <= rst_ni && ext_stop_i && !ctrl_abort && (ctrl_bus.state == ST_RUNNING)
+        && !dac_sync_no;
+    ext_idle_seen_q <= rst_ni && ext_stop_i && !ctrl_run && (ctrl_bus.state != ST_RUNNING);
+    ext_idle_state_q <= ctrl_bus.state;
+  end
+
   always_ff @(posedge clk_i) begin
     first_cycle_q <= 1'b0;
     reset_seen_q <= !rst_ni;
@@ -133,6 +153,13 @@ module elver_safe_state_fv
       a_reset_safe : assert (!reset_seen_q || safe_pins);
       a_abort_safe : assert (!abort_seen_q || (safe_pins && (ctrl_bus.state == ST_ABORTED)));
       a_abort_safe_held : assert (!abort_seen_2q || safe_pins);
+      // The external stop request of section 17: as ABORT, state STOPPED;
+      // an ABORT of the same cycle wins; no effect while not running (a RUN
+      // of the same cycle starts the program as usual).
+      a_ext_stop_safe : assert (!ext_stop_seen_q || (safe_pins && (ctrl_bus.state == ST_STOPPED)));
+      a_ext_stop_safe_held : assert (!ext_stop_seen_2q || safe_pins);
+      a_ext_stop_abort_wins : assert (!ext_abort_seen_q || (ctrl_bus.state == ST_ABORTED));
+      a_ext_stop_idle : assert (!ext_idle_seen_q || (ctrl_bus.state == ext_idle_state_q));
       // Invariants from the pin table and section 7 that make the
       // properties inductive: running_o is the RUNNING state, and a stopped
       // sequencer keeps the pins safe.
@@ -143,6 +170,10 @@ module elver_safe_state_fv
       c_abort_mid_dac : cover (abort_dac_q);
       c_abort_oe_low : cover (abort_oe_q);
       c_halt_done : cover (ctrl_bus.state == ST_DONE);
+      c_ext_stop_running : cover (ext_stop_seen_q);
+      c_ext_stop_mid_dac : cover (ext_stop_dac_q);
+      c_ext_stop_with_abort : cover (ext_abort_seen_q);
+      c_ext_stop_idle : cover (ext_idle_seen_q && (ext_idle_state_q == ST_STOPPED));
     end
   end
 
