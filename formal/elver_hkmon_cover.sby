@@ -5,7 +5,7 @@ timeout 120
 depth 14
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang elver_pkg.sv elver_push_if.sv elver_hkmon_pkg.sv elver_hkmon_cfg_if.sv elver_hkmon_limit.sv elver_hkmon_eval.sv elver_hkmon_regs.sv elver_hkmon_top.sv elver_hkmon_limit_ref.sv elver_hkmon_fv.sv --top elver_hkmon_fv

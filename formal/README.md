@@ -1,6 +1,6 @@
 # Formal proofs
 
-Five SymbiYosys proofs of the key control properties of the specification,
+Six SymbiYosys proofs of the key control properties of the specifications,
 each by k-induction (`mode prove`) with a cover run (`mode cover`) that shows
 its antecedents are reachable from reset, so that no proof passes vacuously.
 Each harness module instantiates the units under proof, leaves every other
@@ -25,7 +25,7 @@ proof by k-induction", for a cover run that every cover statement was
 reached. Anything else fails the target: FAIL, UNKNOWN (the induction did not
 close), ERROR, TIMEOUT (each `.sby` sets `timeout`; an outer limit of 300 s
 per file catches a hang), a missing `sby`. On the last run the whole target
-took 45 s on one core. One file by hand:
+took 57 s on one core (12 files). One file by hand:
 
 ```
 sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
@@ -34,10 +34,11 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | proof | files | engine | result | cover run |
 |---|---|---|---|---|
 | single output enable | `elver_single_oe.sby`, `elver_single_oe_cover.sby`, `elver_single_oe_fv.sv` | `smtbmc yices`, depth 8 | PASS | PASS |
-| reset and ABORT to the safe state | `elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv` | `smtbmc yices`, depth 12 | PASS | PASS |
+| reset, ABORT and the external stop request to the safe state | `elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv` | `smtbmc yices`, depth 12 | PASS | PASS |
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+| HK monitor: no alarm before the persistence count | `elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv` | `smtbmc bitwuzla`, depth 8; cover depth 14 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -60,12 +61,13 @@ deep covers are unreachable, is slow: the FIFO cover run without `skip`
 Concurrent SVA counterparts: `a_single_oe` and `a_break_before_make` in
 `elver_top_chk`.
 
-## Reset and ABORT to the safe state (`elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv`)
+## Reset, ABORT and the external stop request to the safe state (`elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv`)
 
 The harness holds `elver_seq_exec`, `elver_adc_port` and `elver_dac_ser`, the
 three units that drive the front-end pins; `elver_top` adds only wiring. The
 instruction stream (valid, word with any opcode, field, PC and error), RUN,
-ABORT, CLEAR_FLAGS, the time base, `trig_i` and `adc_data_i` are free, so the
+ABORT, CLEAR_FLAGS, the external stop request `ext_stop_i` (specification,
+section 17), the time base, `trig_i` and `adc_data_i` are free, so the
 proof does not rely on the fetch unit or the host controller. The safe state
 is the one of specification section 7: every OE high, sample clock low, SYNC
 high, DAC SCK low, SDO low, CAL_EN low.
@@ -75,6 +77,10 @@ high, DAC SCK low, SDO low, CAL_EN low.
 | `a_reset_safe` | `rst_ni` sampled low on an edge: the pins are safe after that edge (section 7, reset on its first edge) |
 | `a_abort_safe` | ABORT in a cycle in which the state is RUNNING: after the next edge the pins are safe and the state is ABORTED (section 7) |
 | `a_abort_safe_held` | the pins are still safe one edge later, so the safe state is reached within two cycles and kept (specification, section 7, "Safe state") |
+| `a_ext_stop_safe` | `ext_stop_i` high with no ABORT in a cycle in which the state is RUNNING: after the next edge the pins are safe and the state is STOPPED (sections 7 and 17) |
+| `a_ext_stop_safe_held` | the pins are still safe one edge later: the safe state within two cycles, kept |
+| `a_ext_stop_abort_wins` | `ext_stop_i` and ABORT in the same running cycle: the state is ABORTED (section 17) |
+| `a_ext_stop_idle` | `ext_stop_i` high while not running, with no RUN in that cycle: the state is unchanged after the edge ("high while not running: no effect") |
 | `a_running_state` | `running_o` equals state == RUNNING (section 3 pin table); invariant that makes the proof inductive |
 | `a_stopped_safe` | while the state is not RUNNING the pins are safe (section 7: the safe state is the state after every stop); invariant that makes the proof inductive and covers HALT and error halts |
 
@@ -82,10 +88,22 @@ high, DAC SCK low, SDO low, CAL_EN low.
 |---|---|
 | engine | `smtbmc yices`, mode prove (k-induction), depth 12 |
 | result | PASS, successful proof by k-induction |
-| cover run | ABORT while running, ABORT in the middle of a DAC frame, ABORT while an OE is low, and a HALT to DONE are all reached: PASS |
+| cover run | ABORT while running, ABORT in the middle of a DAC frame, ABORT while an OE is low, a HALT to DONE, and the external stop request while running, in the middle of a DAC frame, together with ABORT and while STOPPED are all reached: PASS |
 
 Concurrent SVA counterparts in `elver_top_chk`: `a_safe_after_reset`,
-`a_safe_after_abort`, `a_abort_state`, `a_safe_when_stopped`, `a_running_pin`.
+`a_safe_after_abort`, `a_abort_state`, `a_safe_when_stopped`, `a_running_pin`;
+for the external stop request, in `elver_ext_stop_chk` (bound into
+`elver_core` by `rtl/checkers/ext_stop_binds.sv`, file list
+`rtl/checkers/ext_stop_checkers.f`): `a_ext_stop_safe`,
+`a_ext_stop_safe_held`, `a_ext_stop_state`, `a_ext_stop_abort_wins`,
+`a_ext_stop_idle_no_effect`, and besides `a_ext_stop_no_issue` (nothing
+issues in the request's cycle), `a_ext_stop_no_push` (no push after it but
+a TSTAMP pair's fine record) and `a_stopped_only_by_request`. No file list
+of a bench or lint target reads `ext_stop_checkers.f` yet, and no committed
+bench drives `ext_stop_i` (`elver_top` ties it low); the checker was run on
+exec, ADC port and DAC serializer driven at random (300,000 cycles, 2,033
+requests while running, 5 with ABORT, 1,008 while not running) outside the
+tree, and fired on each of the faults below.
 
 ## Capture FIFO (`elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv`)
 
@@ -233,6 +251,40 @@ Concurrent SVA counterparts: in `elver_host_chk` (bound into
 SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
 `a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
 
+## HK monitor: no alarm before the persistence count (`elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv`)
+
+The harness holds `elver_hkmon_top` with every input free: the observation
+port (any record, any tag, pair flags) and the APB port (any PSEL, PENABLE,
+address and data in any cycle). Per limit it runs `elver_hkmon_limit_ref`
+(`rtl/checkers/`, written from the HK monitor page, section 6): the
+violation and back-inside compare in the input's format and the number of
+violating samples of that input in a row while the limit is enabled
+(saturating at 16). ALARM, LIM_EN and the configuration are read from the
+register block, ACTIVE and the run from each limit unit, by hierarchical
+reference.
+
+| assertion | property (HK monitor page, section 6) |
+|---|---|
+| `a_onset_after_run` | a limit's ACTIVE rises only on the edge after a sample of its input that violates it with the limit enabled and completes PERSIST + 1 violations in a row |
+| `a_alarm_after_run` | a limit's ALARM flag rises only after such a sample, or after a cycle in which its violation was ACTIVE with the limit enabled (which itself rose only after such a sample) |
+| `a_run_within_streak` | the design's run is never longer than the reference's count of violations in a row; invariant that makes the proof inductive |
+| `a_alarm_pin` | `alarm_o` is the OR of ALARM AND LIM_EN (section 7) |
+
+| | |
+|---|---|
+| engine | `smtbmc bitwuzla`, mode prove (k-induction), depth 8 (the base case reaches an onset with PERSIST 1: a CFG and a LIM_EN write, then two samples); about 8 s, where `smtbmc yices` took 36 s of processor time |
+| result | PASS, successful proof by k-induction |
+| cover run | the alarm pin rising, an onset with PERSIST 0 on HK0's low limit and with PERSIST 1 on HK0's high limit in two's complement: PASS |
+| assumptions | none: every input is free after the reset cycle |
+
+Concurrent SVA counterparts in `elver_hkmon_chk` (bound into
+`elver_hkmon_top` by `rtl/checkers/hkmon_binds.sv`, with its own instances of
+the reference limit): `a_onset_after_run`, `a_alarm_after_run`, `a_alarm_pin`;
+besides `a_irq_pin`, `a_stop_onset`, `a_stop_after_record`,
+`a_stop_one_cycle`, `a_active_ends`, `a_disabled_idle`, `a_alarm_sticky`,
+`a_alarm_set_wins`, `a_count_saturates`, `a_count_step`, `a_count_cause`,
+`a_count_counts` and `a_count_clear`. They run in `tb_hkmon`.
+
 ## RAM read conflicts
 
 The SRAM macros behind `elver_ram_1r1w` leave a read of the address written
@@ -320,3 +372,16 @@ first), `a_fetch_in_outer`, `a_host_no_access_at_run`,
 (the partial-byte fault trips `a_spi_no_byte_after_release` first). The
 ABORT-on-any-byte fault was run on the proof only (UNKNOWN, `a_abort_whole`):
 no directed case sends the ABORT code as a payload byte.
+
+Faults for the HK monitor proof and the external stop request (each on its
+own copy of the tree):
+
+| fault (deliberate test bug) | proof | SVA fired | bench |
+|---|---|---|---|
+| HK monitor onset one sample early (`run_q >= persist_i` read as `run_q + 1'b1 >= persist_i`) | FAIL, `a_onset_after_run`, `a_alarm_after_run` (UNKNOWN at depth 6, hence depth 8) | `a_onset_after_run`, `a_alarm_after_run` | `tb_hkmon`: `alarm_o`, `irq_o`, `stop_o` |
+| HK monitor violation counter wraps (saturation test removed) | not a property of the proof | `a_count_saturates` | `tb_hkmon`: VCOUNT reads |
+| HK monitor W1C wins over a set in the same cycle | PASS (not a property of the proof) | `a_alarm_set_wins` | `tb_hkmon`: `alarm_o`, `irq_o` |
+| HK monitor `stop_o` from ACTIVE instead of the onset | not a property of the proof | `a_stop_onset`, `a_stop_after_record`, `a_stop_one_cycle` | `tb_hkmon`: `stop_o` |
+| the external stop request does not reach the safe-state request (`kill_stop = abort_stop`) | FAIL, `a_ext_stop_safe`, `a_stopped_safe` | `a_ext_stop_safe`, `a_ext_stop_safe_held` | none drives it |
+| the external stop request leaves state ABORTED | FAIL, `a_ext_stop_safe` | `a_ext_stop_state` | none drives it |
+| the external stop request acts while not running | FAIL, `a_ext_stop_idle` | `a_ext_stop_idle_no_effect`, `a_stopped_only_by_request` | none drives it |
