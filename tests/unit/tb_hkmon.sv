@@ -164,6 +164,9 @@ module tb_hkmon;
     if (c_rec_from_hook) return;
     c_rec = NO_RECORD;
     if (cfg_rst) begin
+      // A record in a reset cycle has no effect (section 4).
+      pair_second_due = 1'b0;
+      if ($urandom_range(1, 0)) c_rec = random_record();
       pair_second_due = 1'b0;
       return;
     end
@@ -741,7 +744,14 @@ module tb_hkmon;
           8: read_input(idx);
           9: apb_read(12'($urandom) & 12'h1FC, value);
           10: begin
-            // Reset in operation, with the source running.
+            // Reset in operation, with the source running, sometimes in
+            // the setup or the access phase of a write.
+            if ($urandom_range(1, 0)) begin
+              apb_q.push_back('{1'b1, 12'(4 * $urandom_range(4, 0)), $urandom, 1'b0, NO_RECORD});
+              apb_issued++;
+              wait_cycles($urandom_range(2, 1));
+              saw("reset_in_transfer");
+            end
             cfg_rst = 1'b1;
             wait_cycles($urandom_range(3, 1));
             cfg_rst = 1'b0;
@@ -786,7 +796,8 @@ module tb_hkmon;
       "stop_two_records",
       "irq_high",
       "irq_masked",
-      "reset_in_operation"
+      "reset_in_operation",
+      "reset_in_transfer"
   };
 
   initial begin
