@@ -35,6 +35,10 @@ module elver_hkmon_cover_chk (
   localparam logic [3:0] PERSIST_16 = 4'd15;
   localparam logic [15:0] COUNT_MAX = 16'hFFFF;
   localparam logic [11:0] REG_ALARM = 12'h000;
+  localparam logic [11:0] INPUT_BASE = 12'h100;
+  localparam logic [11:0] OFS_CLEAR = 12'h01C;
+  localparam int unsigned INPUT_STRIDE = 32;
+  localparam int unsigned CLEAR_PEAK = 2;
 
   logic hk_record;
   logic [HK_INPUTS-1:0] hk_sample;
@@ -49,6 +53,13 @@ module elver_hkmon_cover_chk (
   assign write_act = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
   assign w1c_mask  = (write_act && {apb_paddr[11:2], 2'b00} == REG_ALARM) ? apb_pwdata[7:0] : '0;
 
+  // A peak-hold clear of input i in the cycle of a sample of that input.
+  logic [HK_INPUTS-1:0] peak_clear_sample;
+  for (genvar i = 0; i < HK_INPUTS; i++) begin : g_peak
+    assign peak_clear_sample[i] = write_act && apb_pwdata[CLEAR_PEAK] && hk_sample[i]
+        && ({apb_paddr[11:2], 2'b00} == INPUT_BASE + 12'(INPUT_STRIDE * i) + OFS_CLEAR);
+  end
+
   // Per limit: this cycle's sample and its run, an onset in this cycle,
   // and whether the last violation ended back inside (re-armed).
   logic [LIMITS-1:0] onset;
@@ -57,6 +68,7 @@ module elver_hkmon_cover_chk (
   logic [LIMITS-1:0] alarm_q;
   logic [LIMITS-1:0] saturated_count;
   logic [LIMITS-1:0] persist_16;
+  logic [LIMITS-1:0] onset_signed;
   for (genvar b = 0; b < LIMITS; b++) begin : g_limit
     localparam int unsigned INPUT = b % HK_INPUTS;
     localparam bit IS_HIGH = b >= HK_INPUTS;
@@ -88,6 +100,7 @@ module elver_hkmon_cover_chk (
     assign saturated_count[b] = lim_en[b] && hk_sample[INPUT] && violates
         && (vcount[b] == COUNT_MAX);
     assign persist_16[b] = onset[b] && (persist[INPUT] == PERSIST_16);
+    assign onset_signed[b] = onset[b] && fmt_signed[INPUT];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !lim_en[b] || onset[b]) begin
@@ -153,5 +166,9 @@ module elver_hkmon_cover_chk (
   cover property (|(w1c_mask & alarm & active & lim_en));
   cov_count_saturated :
   cover property (|saturated_count);
+  cov_peak_clear_with_sample :
+  cover property (|peak_clear_sample);
+  cov_onset_twos_complement :
+  cover property (|onset_signed);
 
 endmodule
