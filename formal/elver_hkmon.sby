@@ -1,4 +1,4 @@
-# HK limit monitor: no ACTIVE and no ALARM before PERSIST + 1 violations in a row, proved by k-induction.
+# HK limit monitor: no ACTIVE and no ALARM before PERSIST + 1 violations in a row, saturating counters, proved by k-induction.
 [options]
 mode prove
 timeout 120

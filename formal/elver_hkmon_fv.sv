@@ -1,6 +1,7 @@
 // Formal harness of the HK limit monitor: no ACTIVE and no ALARM flag
 // before PERSIST + 1 violations in a row of that limit (HK monitor page,
-// section 6), with the record stream and the APB port unconstrained.
+// section 6), and violation counters that saturate and never wrap, with the
+// record stream and the APB port unconstrained.
 module elver_hkmon_fv (
     input logic        clk_i,
     input logic        rst_ni,
@@ -93,14 +94,27 @@ module elver_hkmon_fv (
     localparam int unsigned INPUT = b % HK_INPUTS;
     localparam int unsigned SIDE = b / HK_INPUTS;
     localparam bit IS_HIGH = b >= HK_INPUTS;
-    logic       sample_valid;
-    logic       violates;
-    logic       back_inside;
-    logic [4:0] streak;
-    logic [3:0] design_run;
+    logic        sample_valid;
+    logic        violates;
+    logic        back_inside;
+    logic [ 4:0] streak;
+    logic [ 3:0] design_run;
+    logic [15:0] count;
+    logic [15:0] count_prev_q;
+    logic        count_clear;
+    logic        count_clear_q;
     assign sample_valid = hk_record && (obs_tag_i == TAG_HK0 + 4'(INPUT));
     assign active[b] = u_hkmon.u_eval.g_input[INPUT].g_limit[SIDE].u_limit.active_q;
     assign design_run = u_hkmon.u_eval.g_input[INPUT].g_limit[SIDE].u_limit.run_q;
+    assign count = u_hkmon.u_eval.g_input[INPUT].g_limit[SIDE].u_limit.count_q;
+    // A CLEAR write of this counter acting in this cycle (section 5).
+    assign count_clear = apb_psel_i && apb_penable_i && apb_pready_o && apb_pwrite_i
+        && !apb_pslverr_o && ({apb_paddr_i[11:2], 2'b00} == 12'h11C + 12'(32 * INPUT))
+        && apb_pwdata_i[SIDE];
+    always_ff @(posedge clk_i) begin
+      count_prev_q  <= count;
+      count_clear_q <= count_clear;
+    end
 
     elver_hkmon_limit_ref #(
         .IS_HIGH(IS_HIGH)
@@ -129,6 +143,9 @@ module elver_hkmon_fv (
         a_onset_after_run : assert (!(active[b] && !active_prev_q[b]) || run_reached_q[b]);
         a_alarm_after_run :
         assert (!(alarm[b] && !alarm_prev_q[b]) || run_reached_q[b] || en_active_q[b]);
+        // The violation counter saturates at 0xFFFF and never wraps.
+        a_count_saturates :
+        assert (count_clear_q || (count_prev_q != 16'hFFFF) || (count == 16'hFFFF));
       end
       if (!first_cycle_q) begin
         // Invariant that makes the proof inductive: the design's run of

@@ -25,7 +25,7 @@ proof by k-induction", for a cover run that every cover statement was
 reached. Anything else fails the target: FAIL, UNKNOWN (the induction did not
 close), ERROR, TIMEOUT (each `.sby` sets `timeout`; an outer limit of 300 s
 per file catches a hang), a missing `sby`. On the last run the whole target
-took 57 s on one core (12 files). One file by hand:
+took 55 s on one core (12 files). One file by hand:
 
 ```
 sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
@@ -38,7 +38,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
-| HK monitor: no alarm before the persistence count | `elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv` | `smtbmc bitwuzla`, depth 8; cover depth 14 | PASS | PASS |
+| HK monitor: no alarm before the persistence count, saturating counters | `elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv` | `smtbmc bitwuzla`, depth 8; cover depth 14 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -269,6 +269,7 @@ reference.
 | `a_alarm_after_run` | a limit's ALARM flag rises only after such a sample, or after a cycle in which its violation was ACTIVE with the limit enabled (which itself rose only after such a sample) |
 | `a_run_within_streak` | the design's run is never longer than the reference's count of violations in a row; invariant that makes the proof inductive |
 | `a_alarm_pin` | `alarm_o` is the OR of ALARM AND LIM_EN (section 7) |
+| `a_count_saturates` | a violation counter at 0xFFFF stays at 0xFFFF unless a CLEAR of it acts in that cycle: it saturates and never wraps (section 5, VCOUNT). Its antecedent (65,535 counted samples) lies beyond any cover depth; `tb_hkmon` reaches it (`cov_count_saturated`) |
 
 | | |
 |---|---|
@@ -279,7 +280,8 @@ reference.
 
 Concurrent SVA counterparts in `elver_hkmon_chk` (bound into
 `elver_hkmon_top` by `rtl/checkers/hkmon_binds.sv`, with its own instances of
-the reference limit): `a_onset_after_run`, `a_alarm_after_run`, `a_alarm_pin`;
+the reference limit): `a_onset_after_run`, `a_alarm_after_run`, `a_alarm_pin`,
+`a_count_saturates`;
 besides `a_irq_pin`, `a_stop_onset`, `a_stop_after_record`,
 `a_stop_one_cycle`, `a_active_ends`, `a_disabled_idle`, `a_alarm_sticky`,
 `a_alarm_set_wins`, `a_count_saturates`, `a_count_step`, `a_count_cause`,
@@ -379,7 +381,7 @@ own copy of the tree):
 | fault (deliberate test bug) | proof | SVA fired | bench |
 |---|---|---|---|
 | HK monitor onset one sample early (`run_q >= persist_i` read as `run_q + 1'b1 >= persist_i`) | FAIL, `a_onset_after_run`, `a_alarm_after_run` (UNKNOWN at depth 6, hence depth 8) | `a_onset_after_run`, `a_alarm_after_run` | `tb_hkmon`: `alarm_o`, `irq_o`, `stop_o` |
-| HK monitor violation counter wraps (saturation test removed) | not a property of the proof | `a_count_saturates` | `tb_hkmon`: VCOUNT reads |
+| HK monitor violation counter wraps (saturation test removed) | UNKNOWN, `a_count_saturates` (the base case cannot reach 0xFFFF) | `a_count_saturates` | `tb_hkmon`: VCOUNT reads |
 | HK monitor W1C wins over a set in the same cycle | PASS (not a property of the proof) | `a_alarm_set_wins` | `tb_hkmon`: `alarm_o`, `irq_o` |
 | HK monitor `stop_o` from ACTIVE instead of the onset | not a property of the proof | `a_stop_onset`, `a_stop_after_record`, `a_stop_one_cycle` | `tb_hkmon`: `stop_o` |
 | the external stop request does not reach the safe-state request (`kill_stop = abort_stop`) | FAIL, `a_ext_stop_safe`, `a_stopped_safe` | `a_ext_stop_safe`, `a_ext_stop_safe_held` | none drives it |
