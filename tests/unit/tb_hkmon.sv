@@ -453,12 +453,14 @@ module tb_hkmon;
 
   task automatic read_input(int unsigned input_idx);
     logic [31:0] value;
-    for (int r = 0; r < 8; r++) apb_read(input_reg(input_idx, 12'(4 * r)), value);
+    // PADDR[1:0] is ignored (section 5).
+    for (int r = 0; r < 8; r++)
+      apb_read(input_reg(input_idx, 12'(4 * r)) | 12'($urandom_range(3, 0)), value);
   endtask
 
   task automatic read_globals();
     logic [31:0] value;
-    for (int r = 0; r < 5; r++) apb_read(12'(4 * r), value);
+    for (int r = 0; r < 5; r++) apb_read(12'(4 * r) | 12'($urandom_range(3, 0)), value);
   endtask
 
   // ------------------------------------------------------ directed tests
@@ -742,7 +744,7 @@ module tb_hkmon;
           6: apb_write(input_reg(idx, 12'(4 * $urandom_range(3, 1))), $urandom);
           7: read_globals();
           8: read_input(idx);
-          9: apb_read(12'($urandom) & 12'h1FC, value);
+          9: apb_read($urandom_range(1, 0) ? 12'($urandom) : 12'($urandom) & 12'h1FF, value);
           10: begin
             // Reset in operation, with the source running, sometimes in
             // the setup or the access phase of a write.
