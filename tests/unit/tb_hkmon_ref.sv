@@ -202,19 +202,19 @@ package tb_hkmon_ref;
         int unsigned in_idx;
         bit is_high;
         bit sgn;
-        int s, lim, band;
+        int sample_value, lim, band;
         bit violates, back_inside, mine;
-        int unsigned p;
+        int unsigned persist_count;
         in_idx = b % HK_INPUTS;
         is_high = b >= HK_INPUTS;
         sgn = is_signed[in_idx];
-        s = value_of(sample, sgn);
+        sample_value = value_of(sample, sgn);
         lim = value_of(is_high ? high[in_idx] : low[in_idx], sgn);
         band = int'(hyst[in_idx]);
-        violates = is_high ? (s > lim) : (s < lim);
-        back_inside = is_high ? (s <= lim - band) : (s >= lim + band);
+        violates = is_high ? (sample_value > lim) : (sample_value < lim);
+        back_inside = is_high ? (sample_value <= lim - band) : (sample_value >= lim + band);
         mine = hk_record && hk_idx == in_idx;
-        p = persist[in_idx] + 1;
+        persist_count = persist[in_idx] + 1;
         run_next[b] = run[b];
         count_next[b] = clear_cnt[b] ? 0 : count[b];
         if (!lim_en[b]) begin
@@ -229,7 +229,7 @@ package tb_hkmon_ref;
           end
           if (!active[b]) begin
             if (violates) begin
-              if (run[b] + 1 >= p) begin
+              if (run[b] + 1 >= persist_count) begin
                 onset[b] = 1'b1;
                 active_next[b] = 1'b1;
                 run_next[b] = 0;
@@ -237,7 +237,7 @@ package tb_hkmon_ref;
                 run_next[b] = run[b] + 1;
               end
             end else begin
-              if (run[b] + 1 == p && p > 1) ev_short[b] = 1'b1;
+              if (run[b] + 1 == persist_count && persist_count > 1) ev_short[b] = 1'b1;
               run_next[b] = 0;
             end
           end else if (back_inside) begin
