@@ -339,6 +339,7 @@ module tb_hkmon;
       if (ref_model.ev_onset[b]) saw($sformatf("onset_%s%0d_%s", side, b % HK_INPUTS, format));
     end
     if (ref_model.ev_onset != '0 && ref_model.persist[0] == PERSIST_MAX) saw("onset_persist_16");
+    if ($countones(ref_model.ev_onset & ref_model.stop_en_prev) > 1) saw("stop_two_onsets");
     if (ref_model.ev_short != '0) saw("persistence_short");
     if (ref_model.ev_end != '0) saw("violation_end");
     if (ref_model.ev_w1c_kept != '0) saw("w1c_kept");
@@ -697,6 +698,13 @@ module tb_hkmon;
     while (rec_q.size() > 0) @(cycle_done);
     wait_cycles(3);
     read_globals();
+    // LOW above HIGH: one record violates both limits of HK2, one pulse.
+    set_input(2, 1'b0, 0, 3000, 100, 0);
+    apb_write(REG_LIM_EN, 32'h00);
+    apb_write(REG_LIM_EN, 32'hff);
+    apb_write(REG_STOP_EN, 32'h44);
+    push_hk(2, 1000, 3);
+    read_globals();
     for (int m = 0; m < 8; m++) begin
       apb_write(REG_IRQ_EN, 32'(1) << m);
       apb_write(REG_IRQ_EN, 32'h0);
@@ -796,6 +804,7 @@ module tb_hkmon;
       "count_saturated",
       "stop_pulse",
       "stop_two_records",
+      "stop_two_onsets",
       "irq_high",
       "irq_masked",
       "reset_in_operation",

@@ -61,6 +61,8 @@ package tb_hkmon_ref;
     // Events of the last edge, for the bench's bookkeeping.
     logic [7:0] ev_onset, ev_violate, ev_end, ev_short, ev_w1c_kept;
     bit ev_peak_clear_sample, ev_count_clear_sample, ev_saturated;
+    // STOP_EN of the cycle before the last edge, the one its onsets use.
+    logic [7:0] stop_en_prev;
 
     function new();
       reset();
@@ -102,6 +104,7 @@ package tb_hkmon_ref;
       ev_peak_clear_sample = 1'b0;
       ev_count_clear_sample = 1'b0;
       ev_saturated = 1'b0;
+      stop_en_prev = '0;
     endfunction
 
     // Address decode (section 5): PSLVERR for an unmapped offset and for a
@@ -274,8 +277,9 @@ package tb_hkmon_ref;
       end
 
       // stop_o uses STOP_EN of this cycle (section 7).
+      stop_en_prev = stop_en;
       stop_o = |(onset & stop_en);
-      alarm  = (alarm & ~w1c_mask) | alarm_set;
+      alarm = (alarm & ~w1c_mask) | alarm_set;
       active = active_next;
       for (int b = 0; b < LIMITS; b++) begin
         run[b]   = run_next[b];
