@@ -9,3 +9,5 @@ rtl/checkers/elver_timebase_chk.sv
 rtl/checkers/elver_seq_busy_chk.sv
 rtl/checkers/elver_binds.sv
 rtl/checkers/timebase_binds.sv
+rtl/checkers/elver_ext_stop_chk.sv
+rtl/checkers/ext_stop_binds.sv
