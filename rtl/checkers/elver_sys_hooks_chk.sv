@@ -16,7 +16,11 @@ module elver_sys_hooks_chk (
   default clocking @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni); a_sys_test_mode_after_busy :
+  default disable iff (!rst_ni);
+
+  // A test mode rising on the edge after a busy cycle would run a memory test
+  // under a program that has started.
+  a_sys_test_mode_after_busy :
   assert property ((seq_busy && !prog_test_mode) |=> !prog_test_mode)
   else $error("program memory test mode rose on the edge after a cycle with seq_busy_o high");
 

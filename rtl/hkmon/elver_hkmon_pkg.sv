@@ -51,5 +51,5 @@ package elver_hkmon_pkg;
   localparam logic [SAMPLE_W-1:0] HIGH_RESET = 14'h3FFF;
 
   // First record tag of the housekeeping inputs (HK0).
-  localparam logic [TAG_W-1:0] TAG_HK0 = 4'd8;
+  localparam logic [TAG_W-1:0] TAG_HK0 = SRC_HK0;
 endpackage

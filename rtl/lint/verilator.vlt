@@ -24,15 +24,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/elver_top.sv" -match "*'seq_busy'*"
 // purpose.
 lint_off -rule UNUSEDSIGNAL -file "*/elver_ram_1r1w.sv" -match "*'write_port_dout'*"
 
-// Companion hooks of the core tied off (elver_top, and the system top for the
-// hooks whose companion is not attached yet): nothing reads the time-load
-// port's time registers and host-load flag or a memory test port's read data.
+// Companion hooks of the core tied off in elver_top: nothing there reads the
+// time-load port's time registers and host-load flag or a memory test port's
+// read data. Verilator places the warning at the interface's declaration, so
+// the waiver names the interface file; the system top reads every one of
+// these signals.
 lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'coarse'*"
 lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'fine'*"
 lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'presc'*"
 lint_off -rule UNUSEDSIGNAL -file "*/elver_tload_if.sv" -match "*'host_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*/elver_mtest_if.sv" -match "*'rdata'*"
 
-// The system package holds the whole APB address map; the system top uses
-// the regions of the companions attached so far.
-lint_off -rule UNUSEDPARAM -file "*/elver_sys_pkg.sv"

@@ -6,7 +6,8 @@ module elver_mbist_top
 (
     input  logic                clk_i,
     input  logic                rst_ni,
-    // sequencer running (the core's running_o)
+    // sequencer busy: running or starting a program in this cycle (the
+    // core's seq_busy_o in the system top)
     input  logic                seq_running_i,
     // APB slave
     input  logic                apb_psel_i,

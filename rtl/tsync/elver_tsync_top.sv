@@ -15,8 +15,8 @@ module elver_tsync_top
     input  logic                apb_penable_i,
     input  logic                apb_pwrite_i,
     input  logic [  APB_AW-1:0] apb_paddr_i,
-    input  logic [        31:0] apb_pwdata_i,
-    output logic [        31:0] apb_prdata_o,
+    input  logic [  WORD_W-1:0] apb_pwdata_i,
+    output logic [  WORD_W-1:0] apb_prdata_o,
     output logic                apb_pready_o,
     output logic                apb_pslverr_o,
     // time-load port of the core

@@ -1,8 +1,7 @@
 // Unit bench for elver_jtag_top and the TAP alone: an asynchronous JTAG
-// adapter model, a host model answering every tx_load with a byte of its
-// own, a memory BIST stand-in offering a new result vector every cycle, and
-// a cycle reference written from the JTAG page; every output compared on
-// every cycle, and every scan checked again at the adapter (IDCODE, IR
+// adapter, a host answering every tx_load, a memory BIST stand-in with a new
+// result every cycle, and a cycle reference from the JTAG page; every output
+// compared on every cycle and every scan checked at the adapter (IDCODE, IR
 // capture, BYPASS, STATUS, MBIST, CMD bytes both ways).
 module tb_jtag;
   import elver_jtag_tap_ref_pkg::*;
