@@ -191,7 +191,9 @@ Every other offset is unmapped (PSLVERR), including 0x014 .. 0x0FC and
 MAX read as the raw 14-bit code (two's complement codes are not sign
 extended). With the reset values (unsigned, LOW 0, HIGH 0x3FFF) no sample
 violates either limit, so a limit enabled before it is written raises
-nothing.
+nothing. That holds for the unsigned format only: with CFG.SIGNED set, HIGH
+0x3FFF reads as -1 and LOW 0 as 0, so every sample violates one of the two;
+write LOW and HIGH before enabling the limits of a two's complement input.
 
 APB timing
 ----------

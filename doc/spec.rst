@@ -1088,7 +1088,7 @@ that can be refused with BUSY. ENDLOOP never enters X.
 17. Companion hooks
 ===================
 
-Four hooks of ``elver_core`` let companion blocks attach without changing
+Four hooks of ``elver_core`` (five ports) let companion blocks attach without changing
 the sequencer. ``elver_top`` ties every one off, and then the block behaves
 exactly as sections 1 to 16 say. The system top (system page) connects them.
 
@@ -1100,7 +1100,7 @@ push observation    ``push_obs``         out: every capture push           uncon
 external stop       ``ext_stop_i``       in: stop a running program        0
 time load           ``tload``            in: load coarse and fine; out:    load 0
                     (``elver_tload_if``) time registers, host load
-memory test         ``mtest_prog``,      in: memory test port of the       test mode 0
+memory test         ``mtest_prog``,      memory test port of the           test mode 0
                     ``mtest_cap``        program and capture memories
                     (``elver_mtest_if``)
                     ``seq_busy_o``       out: RUNNING, or a RUN accepted   unconnected
@@ -1125,7 +1125,9 @@ the state is RUNNING, the sequencer stops as for an ABORT decoded in that
 cycle (section 7, safe state): safe state on the next edge, state STOPPED,
 ``running_o`` low, every rule of ABORT on pushes, flags and a TSTAMP pair.
 An ABORT decoded in the same cycle wins (ABORTED). High while not running: no
-effect. A request held high stops every program one edge after its first
+effect, and that includes the cycle in which a RUN is accepted (the state
+is not yet RUNNING): the program starts, and a request in the next cycle
+stops it. A request held high stops every program one edge after its first
 issue edge, so a companion pulses it for one cycle.
 
 ::

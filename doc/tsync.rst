@@ -234,8 +234,11 @@ is present (h(c) = 0 when it is absent in cycle c). With N = max(FILTER, 1):
   needs the active level to be absent for at least one cycle, so two
   detections are at least N + 1 cycles apart.
 * The filter runs in every state; a detection is used only as sections 5 to
-  8 say (DISARMED ignores it). A level already active when the block is
-  armed is not a pulse until it goes inactive and active again.
+  8 say (DISARMED ignores it). A level that has been active for N cycles or
+  more when the block is armed was detected while DISARMED and is not a
+  pulse until it goes inactive and active again; one that became active
+  fewer than N cycles before ARM completes its N cycles after it and is
+  accepted.
 * h counts up to 2^17 - 1 and stays there, above any N.
 
 Timing from ``sync_i`` to the load, N = 3, rising edge, no host load (the

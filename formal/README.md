@@ -24,8 +24,8 @@ exits 0 and ends with `DONE (PASS, rc=0)`: for a proof that means "successful
 proof by k-induction", for a cover run that every cover statement was
 reached. Anything else fails the target: FAIL, UNKNOWN (the induction did not
 close), ERROR, TIMEOUT (each `.sby` sets `timeout`; an outer limit of 300 s
-per file catches a hang), a missing `sby`. On the last run the whole target
-took 55 s on one core (12 files). One file by hand:
+per file catches a hang), a missing `sby`. The last run passed all 16 files;
+its time is among the CI figures of the README. One file by hand:
 
 ```
 sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
@@ -38,7 +38,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
-| time sync driving the time base | `elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv` | `smtbmc yices`, depth 6; cover depth 16 | PASS | PASS |
+| time sync driving the time base | `elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv` | `smtbmc yices`, depth 6; cover depth 20 | PASS | PASS |
 | memory BIST test ports | `elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 68 to 72 | PASS | PASS |
 | HK monitor: no alarm before the persistence count, saturating counters | `elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv` | `smtbmc bitwuzla`, depth 8; cover depth 14 | PASS | PASS |
 
@@ -102,10 +102,9 @@ for the external stop request, in `elver_ext_stop_chk` (bound into
 issues in the request's cycle), `a_ext_stop_no_push` (no push after it but
 a TSTAMP pair's fine record) and `a_stopped_only_by_request`. In `elver_top`
 `ext_stop_i` is tied low; the system bench drives it (its hook and
-cross-transport ABORT scenarios). Before that bench existed the checker was
-run on exec, ADC port and DAC serializer driven at random (300,000 cycles,
-2,033 requests while running, 5 with ABORT, 1,008 while not running) by a
-driver that is not in the tree, and fired on each of the faults below.
+cross-transport ABORT scenarios). The faults below were shown failing in the
+proof; the checker's own firing on them was seen only with a stimulus that is
+not in the tree, so it is not claimed here.
 
 ## Capture FIFO (`elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv`)
 
@@ -537,6 +536,6 @@ own copy of the tree):
 | HK monitor violation counter wraps (saturation test removed) | UNKNOWN, `a_count_saturates` (the base case cannot reach 0xFFFF) | `a_count_saturates` | `tb_hkmon`: VCOUNT reads |
 | HK monitor W1C wins over a set in the same cycle | PASS (not a property of the proof) | `a_alarm_set_wins` | `tb_hkmon`: `alarm_o`, `irq_o` |
 | HK monitor `stop_o` from ACTIVE instead of the onset | not a property of the proof | `a_stop_onset`, `a_stop_after_record`, `a_stop_one_cycle` | `tb_hkmon`: `stop_o` |
-| the external stop request does not reach the safe-state request (`kill_stop = abort_stop`) | FAIL, `a_ext_stop_safe`, `a_stopped_safe` | `a_ext_stop_safe`, `a_ext_stop_safe_held` | none drives it |
-| the external stop request leaves state ABORTED | FAIL, `a_ext_stop_safe` | `a_ext_stop_state` | none drives it |
-| the external stop request acts while not running | FAIL, `a_ext_stop_idle` | `a_ext_stop_idle_no_effect`, `a_stopped_only_by_request` | none drives it |
+| the external stop request does not reach the safe-state request (`kill_stop = abort_stop`) | FAIL, `a_ext_stop_safe`, `a_stopped_safe` | `a_ext_stop_safe`, `a_ext_stop_safe_held` (seen firing only with a stimulus not in the tree) | the system bench drives it; not run on this fault |
+| the external stop request leaves state ABORTED | FAIL, `a_ext_stop_safe` | `a_ext_stop_state` (seen firing only with a stimulus not in the tree) | the system bench drives it; not run on this fault |
+| the external stop request acts while not running | FAIL, `a_ext_stop_idle` | `a_ext_stop_idle_no_effect`, `a_stopped_only_by_request` (seen firing only with a stimulus not in the tree) | the system bench drives it; not run on this fault |
