@@ -14,7 +14,7 @@
 #define SAMPLE_MASK 0x3FFFu
 #define COUNT_MAX 0xFFFFu
 
-enum { ST_IDLE = 0, ST_RUNNING = 1, ST_DONE = 2, ST_ERROR = 3, ST_ABORTED = 4 };
+enum { ST_IDLE = 0, ST_RUNNING = 1, ST_DONE = 2, ST_ERROR = 3, ST_ABORTED = 4, ST_STOPPED = 5 };
 
 enum {
   ERR_NONE = 0,
@@ -175,10 +175,23 @@ typedef struct {
   uint8_t push_valid, push_pair;
   uint32_t push_tag, push_payload;
 
+  /* companion hooks (section 17) */
+  uint8_t tload_port_last;  /* the last edge applied a time-load port load */
+  uint8_t host_load_last;   /* a host LOAD_TIME acted in the cycle before the last edge */
+  uint8_t mtest_last;       /* memory test in the cycle before the last edge */
+
   int pins;
 } model_t;
 
+/* Companion hook inputs: the values of the cycle before the next edge, kept
+ * until the next elver_model_set_hooks (section 17). */
+typedef struct {
+  int ext_stop, tload, mem_test;
+  uint32_t tload_coarse, tload_fine;
+} hooks_t;
+
 static model_t g_model;
+static hooks_t g_hooks;
 
 static void reset_state(model_t *m) {
   /* Program RAM contents survive reset; the written and ENDLOOP maps do not. */
@@ -424,7 +437,8 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
   int head_valid;
   uint32_t level;
   uint32_t new_presc, new_fine, new_coarse;
-  int ends = 0, late_ev = 0, tto_ev = 0, fail_ev = 0, do_issue, abort_eff;
+  int ends = 0, late_ev = 0, tto_ev = 0, fail_ev = 0, do_issue, abort_eff, stop_eff;
+  int mem_test = g_hooks.mem_test != 0, port_load = 0;
   instr_t nx;
 
   /* ---------------- cycle before the edge */
@@ -488,7 +502,9 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
           m->resp[5] = (uint8_t)m->fine;
           break;
         case CMD_RUN:
-          if (!running && !m->stop_recent)
+          /* refused while running, in the cycle after a stop edge, during
+           * memory test and in the cycle after it (sections 7, 17) */
+          if (!running && !m->stop_recent && !mem_test && !m->mtest_last)
             run_req = 1;
           else
             host_set |= FLAG_BUSY;
@@ -515,7 +531,7 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
         case CMD_READ_WORD:
           m->pending = 0;
           m->resp[0] = m->resp[1] = m->resp[2] = 0;
-          if (running) {
+          if (running || mem_test) {
             host_set |= FLAG_BUSY;
           } else if (b >= PROG_DEPTH) {
             host_set |= FLAG_BAD_CMD;
@@ -533,7 +549,7 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
             uint32_t addr = m->payload[0];
             uint32_t w = ((uint32_t)m->payload[1] << 16) | ((uint32_t)m->payload[2] << 8) | b;
             m->pending = 0;
-            if (running) {
+            if (running || mem_test) {
               host_set |= FLAG_BUSY;
             } else if (addr >= PROG_DEPTH) {
               host_set |= FLAG_BAD_CMD;
@@ -581,11 +597,18 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
   if (clr_flags) m->host_flags = 0;
   m->host_flags |= host_set;
 
-  /* ---------------- time base (new values; exec compares the old ones) */
+  /* ---------------- time base (new values; exec compares the old ones).
+   * Priority on one edge: host LOAD_TIME, the time-load port, the tick. */
+  m->host_load_last = (uint8_t)time_load;
+  port_load = !time_load && g_hooks.tload;
   if (time_load) {
     new_presc = 0;
     new_fine = load_fine;
     new_coarse = load_coarse;
+  } else if (port_load) {
+    new_presc = 0;
+    new_fine = g_hooks.tload_fine & 0xFFFFu;
+    new_coarse = g_hooks.tload_coarse;
   } else if (m->presc == g_par.fine_div - 1u) {
     new_presc = 0;
     new_fine = (m->fine + 1u) & 0xFFFFu;
@@ -614,7 +637,9 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
         uint32_t d = (m->fine - m->x_field) & 0xFFFFu;
         if (d < 0x8000u) {
           ends = 1;
-          if (m->x_t == 0 && d != 0) late_ev = 1;
+          /* past at issue, or jumped past by a time-load port load applied
+           * on the last edge (section 17); a host load jumps without LATE */
+          if ((m->x_t == 0 || m->tload_port_last) && d != 0) late_ev = 1;
         }
         break;
       }
@@ -639,7 +664,9 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
     }
   }
   abort_eff = abort_req && running;
-  do_issue = run_req || (ends && !abort_eff);
+  /* the external stop request acts as ABORT; an ABORT of the same cycle wins */
+  stop_eff = (abort_req || g_hooks.ext_stop) && running;
+  do_issue = run_req || (ends && !stop_eff);
   nx.op = OP_NONE;
   nx.field = 0;
   nx.pc = 0;
@@ -679,9 +706,9 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
   /* ---------------- exec and peripheral flops on the edge */
   m->ts_fine_after_abort = 0;
   m->stop_recent = 0;
-  if (abort_eff || (do_issue && (nx.err != ERR_NONE || nx.op == OP_HALT))) {
-    if (abort_eff) {
-      m->state = ST_ABORTED;
+  if (stop_eff || (do_issue && (nx.err != ERR_NONE || nx.op == OP_HALT))) {
+    if (stop_eff) {
+      m->state = abort_eff ? ST_ABORTED : ST_STOPPED;
       /* the fine half of a TSTAMP pair whose coarse record went out */
       m->ts_fine_after_abort = (uint8_t)(m->x_op == OP_TSTAMP && m->x_t == 0);
     } else if (nx.err != ERR_NONE) {
@@ -749,7 +776,10 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
     }
   }
 
-  /* ---------------- capture FIFO on the edge */
+  /* ---------------- capture FIFO on the edge. Memory test holds it empty as
+   * a CLEAR_FIFO in every cycle; a clear also drops the streamer's take. */
+  if (mem_test) clr_fifo = 1;
+  if (clr_fifo) m->stream_taken = 0;
   if (clr_flags) {
     m->overflow = 0;
     m->dropped = 0;
@@ -795,6 +825,14 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
       m->wr_ptr_vis = wr_old;
     }
   }
+
+  /* ---------------- memory test: every word unwritten (section 17) */
+  if (mem_test) {
+    m->written = 0;
+    m->endloop = 0;
+  }
+  m->mtest_last = (uint8_t)mem_test;
+  m->tload_port_last = (uint8_t)port_load;
 
   /* ---------------- time base on the edge */
   m->presc = new_presc;
@@ -889,6 +927,7 @@ void elver_model_init(int conv_cycles, int dac_frame_len, int dac_div, int fine_
   g_par.dac_cycles = (g_par.dac_frame_len + 2u) * g_par.dac_div;
   g_par.dac_sync_rise = (2u * g_par.dac_frame_len + 1u) * g_par.dac_half;
   memset(&g_model, 0, sizeof g_model);
+  memset(&g_hooks, 0, sizeof g_hooks);
   reset_state(&g_model);
   g_model.pins = compute_pins(&g_model);
 }
@@ -945,6 +984,15 @@ int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, 
 
 int elver_model_tx_byte(void) { return host_tx_byte(&g_model); }
 
+void elver_model_set_hooks(int ext_stop, int tload, int tload_coarse, int tload_fine,
+                           int mem_test) {
+  g_hooks.ext_stop = ext_stop & 1;
+  g_hooks.tload = tload & 1;
+  g_hooks.tload_coarse = (uint32_t)tload_coarse;
+  g_hooks.tload_fine = (uint32_t)tload_fine & 0xFFFFu;
+  g_hooks.mem_test = mem_test & 1;
+}
+
 int elver_model_push(int *tag, int *payload, int *pair) {
   const model_t *m = &g_model;
   if (!m->push_valid) return 0;
@@ -959,3 +1007,7 @@ int elver_model_err_code(void) { return g_model.err_code; }
 int elver_model_err_pc(void) { return g_model.err_pc; }
 int elver_model_fifo_level(void) { return (int)(g_model.wr_ptr - g_model.cm_ptr); }
 int elver_model_flags(void) { return (int)flag_byte(&g_model); }
+int elver_model_coarse(void) { return (int)g_model.coarse; }
+int elver_model_fine(void) { return (int)g_model.fine; }
+int elver_model_presc(void) { return (int)g_model.presc; }
+int elver_model_host_load(void) { return g_model.host_load_last; }

@@ -73,6 +73,28 @@ int elver_model_step(int rst_n, int spi_sck, int spi_cs_n, int spi_mosi,
 int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, int rx_byte,
                          int frame_end, int frame_error, int refused, int trig, int adc_data);
 
+/* Companion hooks of the core (specification, section 17), the values of the
+ * cycle before the next edge, used by every later step (either entry) until
+ * the next call; all 0 after elver_model_init, which is the tie-off of
+ * elver_top. Call it before the step of the edge that follows the cycle:
+ *  - ext_stop: the external stop request. High in a cycle in which the state
+ *    is RUNNING: stopped as by an ABORT decoded in that cycle (safe state on
+ *    the edge, state STOPPED = 5, the TSTAMP pair rule); an ABORT decoded in
+ *    the same cycle wins (ABORTED). No effect while not running.
+ *  - tload, tload_coarse, tload_fine: the time-load port's one-cycle load.
+ *    On the edge coarse and fine take the value and the prescaler restarts,
+ *    unless a host LOAD_TIME acts in the same cycle (it wins; the port load
+ *    is lost, see elver_model_host_load); either load wins over the tick. A
+ *    port load that jumps the fine time past the target of a WAIT_TIME in X
+ *    ends the wait in the cycle after the edge and sets LATE on the next.
+ *  - mem_test: memory test (either memory's test_mode high). RUN,
+ *    WRITE_WORD and READ_WORD are refused with BUSY, RUN also in the cycle
+ *    after memory test; the FIFO is cleared on every such edge (OVERFLOW and
+ *    the dropped count kept, a push discarded, a streamed take forgotten);
+ *    every program word counts as unwritten afterwards. */
+void elver_model_set_hooks(int ext_stop, int tload, int tload_coarse, int tload_fine,
+                           int mem_test);
+
 /* The byte the host controller presents on tx_byte in the cycle after the
  * last step (either entry), i.e. what a front end takes at a tx_load in that
  * cycle. A function of the registers only: calling it changes nothing. */
@@ -92,6 +114,16 @@ int elver_model_err_code(void);
 int elver_model_err_pc(void);
 int elver_model_fifo_level(void);
 int elver_model_flags(void);      /* status byte 3 layout */
+/* The time base's registers during the cycle that follows the last step:
+ * the coarse (as a 32-bit pattern), fine and prescaler values of the
+ * time-load port (tload.coarse, tload.fine, tload.presc). */
+int elver_model_coarse(void);
+int elver_model_fine(void);
+int elver_model_presc(void);
+/* tload.host_load of the cycle before the last edge: 1 when a host LOAD_TIME
+ * acted in that cycle, so that a time-load port load of the same cycle was
+ * lost. A bench compares it with the signal sampled just before that edge. */
+int elver_model_host_load(void);
 
 #ifdef __cplusplus
 }

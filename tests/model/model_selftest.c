@@ -982,17 +982,48 @@ static int g_c_frame_start, g_c_tx_load, g_c_rx_valid, g_c_rx_byte, g_c_frame_en
     g_c_refused;
 static int g_spi_pins_seen;
 
+/* Companion hooks scheduled by step: the step of edge s takes the values of
+ * cycle s - 1. ext_stop and mem_test are high for the steps [from, to); the
+ * time-load port loads at one step. */
+static long g_h_stop_from = -1, g_h_stop_to = -1, g_h_mtest_from = -1, g_h_mtest_to = -1;
+static long g_h_tload_at = -1;
+static uint32_t g_h_tload_coarse, g_h_tload_fine;
+/* after every command-port step: [coarse, fine, presc, host_load, state, flags] */
+static long g_cinfo[TRACE_MAX][6];
+
+static void hooks_clear(void) {
+  g_h_stop_from = g_h_stop_to = g_h_mtest_from = g_h_mtest_to = g_h_tload_at = -1;
+}
+
 /* One edge at the command port with the signals of the cycle before it;
  * returns the byte taken when tx_load is set. */
 static int cstep(void) {
   int taken = elver_model_tx_byte();
+  int tag, payload, pair;
+  long k = g_cyc;
   if (g_cyc >= TRACE_MAX) {
     printf("FAIL: trace buffer full\n");
     exit(2);
   }
+  elver_model_set_hooks(k >= g_h_stop_from && k < g_h_stop_to, k == g_h_tload_at,
+                        (int)g_h_tload_coarse, (int)g_h_tload_fine,
+                        k >= g_h_mtest_from && k < g_h_mtest_to);
   g_trace[g_cyc] = elver_model_step_cmd(g_rst, g_c_frame_start, g_c_tx_load, g_c_rx_valid, g_c_rx_byte,
                                         g_c_frame_end, g_c_frame_error, g_c_refused, g_trig, g_adc);
   g_spi_pins_seen |= g_trace[g_cyc] & ((1 << ELVER_PIN_MISO) | (1 << ELVER_PIN_MISO_OE));
+  g_cinfo[k][0] = (long)(uint32_t)elver_model_coarse();
+  g_cinfo[k][1] = elver_model_fine();
+  g_cinfo[k][2] = elver_model_presc();
+  g_cinfo[k][3] = elver_model_host_load();
+  g_cinfo[k][4] = elver_model_state();
+  g_cinfo[k][5] = elver_model_flags();
+  if (elver_model_push(&tag, &payload, &pair) && g_npush < PUSH_MAX) {
+    g_push[g_npush].cyc = k;
+    g_push[g_npush].tag = tag;
+    g_push[g_npush].payload = payload;
+    g_push[g_npush].pair = pair;
+    g_npush++;
+  }
   g_cyc++;
   g_c_frame_start = g_c_tx_load = g_c_rx_valid = g_c_rx_byte = 0;
   g_c_frame_end = g_c_frame_error = g_c_refused = 0;
@@ -1148,6 +1179,352 @@ static void test_cmd_entry(void) {
   check_eq(g_spi_pins_seen, 0, "cmd: MISO and MISO_OE stay 0");
 }
 
+/* ------------------------------------------------ companion hook cases */
+
+/* The step that a frame started now passes byte i's byte cycle to: the
+ * start step, then 14 steps a byte (cframe). */
+static long crx_step(int i) { return g_cyc + 14L * (i + 1); }
+
+static long cload_time(uint32_t coarse, uint32_t fine) {
+  uint8_t tx[7] = {0x40, (uint8_t)(coarse >> 24), (uint8_t)(coarse >> 16), (uint8_t)(coarse >> 8),
+                   (uint8_t)coarse, (uint8_t)(fine >> 8), (uint8_t)fine};
+  return cframe(tx, 7, NULL, 0);
+}
+
+static uint32_t cread_word(int addr) {
+  uint8_t tx[6] = {0x11, (uint8_t)addr, 0, 0, 0, 0}, rx[7];
+  cframe(tx, 6, rx, 0);
+  return ((uint32_t)rx[3] << 16) | ((uint32_t)rx[4] << 8) | rx[5];
+}
+
+static int cpin(long k, int bit) { return pin(k, bit); }
+
+/* External stop request (section 17): STOPPED on the edge after a cycle in
+ * which it is high while RUNNING, every ABORT rule, ABORT wins. */
+static void test_hook_ext_stop(void) {
+  uint8_t st[10];
+  long k, s;
+  int sum, i, ok;
+  elver_model_init(16, 16, 2, 750);
+  hooks_clear();
+  creset();
+  cwrite(0, 0x1003E8); /* WAIT 1000 */
+  cwrite(1, 0x900000); /* HALT */
+  /* request high in cycle k+9: running until edge k+9, safe on k+10 */
+  k = crx_step(0);
+  g_h_stop_from = k + 10;
+  g_h_stop_to = k + 11;
+  check_eq(ccmd1(0x30), k, "ext stop: RUN byte cycle at the predicted step");
+  check(cpin(k, ELVER_PIN_RUNNING) && cpin(k + 9, ELVER_PIN_RUNNING), "ext stop: running before the request");
+  check_eq(cpin(k + 10, ELVER_PIN_RUNNING), 0, "ext stop: running_o low on the edge after the request");
+  check_eq(g_cinfo[k + 9][4], 1, "ext stop: RUNNING in the request cycle");
+  check_eq(g_cinfo[k + 10][4], 5, "ext stop: state STOPPED on that edge");
+  check_eq(cpin(k + 10, ELVER_PIN_ERROR), 0, "ext stop: error_o stays low");
+  sum = cstatus(st);
+  check(st[0] == 5 && st[1] == 0 && st[2] == 0 && (sum >> 5) == 5, "ext stop: status and summary state 5, no error");
+
+  /* RUN decoded in the cycle after the stop edge: BUSY, still STOPPED */
+  ccmd1(0x60);
+  ccmd1(0x30);
+  k = crx_step(0);
+  s = k - 1;
+  g_h_stop_from = k - 1;
+  g_h_stop_to = k;
+  ccmd1(0x30);
+  /* the first RUN above ran the program again; the request in cycle k-2 stopped it on edge s */
+  check_eq(g_cinfo[s][4], 5, "ext stop: stopped on edge s");
+  check_eq(cpin(k, ELVER_PIN_RUNNING), 0, "ext stop: RUN in the cycle after the stop edge does not start");
+  check_eq(g_cinfo[k][5] & 0x20, 0x20, "ext stop: that RUN sets BUSY");
+  ccmd1(0x60);
+
+  /* high while not running: no effect; held high: stops one edge after the first issue edge */
+  cwrite(0, 0x900003); /* CAL on */
+  cwrite(1, 0x100064); /* WAIT 100 */
+  cwrite(2, 0x900000);
+  k = crx_step(0);
+  g_h_stop_from = k - 200;
+  g_h_stop_to = k + 300;
+  ok = 1;
+  for (i = 0; i < 150; i++) {
+    cstep();
+    ok &= g_cinfo[g_cyc - 1][4] == 5;
+  }
+  check(ok, "ext stop: high while STOPPED changes nothing");
+  k = crx_step(0);
+  ccmd1(0x30);
+  check(cpin(k, ELVER_PIN_RUNNING) && cpin(k, ELVER_PIN_DAC_CAL_EN), "ext stop held: instruction 0 issues");
+  check(!cpin(k + 1, ELVER_PIN_RUNNING) && !cpin(k + 1, ELVER_PIN_DAC_CAL_EN) && g_cinfo[k + 1][4] == 5,
+        "ext stop held: safe and STOPPED one edge after the issue edge");
+  hooks_clear();
+  cidle(300);
+
+  /* ABORT decoded in the same cycle wins: ABORTED */
+  cwrite(0, 0x1003E8);
+  cwrite(1, 0x900000);
+  ccmd1(0x30);
+  k = crx_step(0);
+  g_h_stop_from = k;
+  g_h_stop_to = k + 1;
+  ccmd1(0x31);
+  check(cpin(k - 1, ELVER_PIN_RUNNING) && !cpin(k, ELVER_PIN_RUNNING), "ext stop and ABORT: stop on the same edge");
+  check_eq(g_cinfo[k][4], 4, "ext stop and ABORT in one cycle: ABORTED");
+  hooks_clear();
+
+  /* TSTAMP pair: a stop in the coarse cycle still pushes the fine record */
+  cwrite(0, 0x100014); /* WAIT 20 */
+  cwrite(1, 0x900001); /* TSTAMP */
+  cwrite(2, 0x900000);
+  ccmd1(0x61);
+  k = crx_step(0);
+  g_h_stop_from = k + 22; /* cycle k+21: TSTAMP's coarse push */
+  g_h_stop_to = k + 23;
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle(40);
+  check(g_npush == 2 && g_push[0].cyc == k + 21 && g_push[0].pair == 1 && g_push[1].cyc == k + 22 &&
+            g_push[1].pair == 2 && g_push[1].tag == 13,
+        "ext stop in the coarse cycle: the fine record follows in the next cycle");
+  check(cpin(k + 21, ELVER_PIN_RUNNING) && !cpin(k + 22, ELVER_PIN_RUNNING) && g_cinfo[k + 22][4] == 5,
+        "ext stop in the coarse cycle: STOPPED on the next edge");
+  check_eq(elver_model_fifo_level(), 2, "ext stop in the coarse cycle: both records kept");
+  /* a stop in the fine cycle, the one in which HALT is decided: STOPPED wins over DONE */
+  ccmd1(0x61);
+  k = crx_step(0);
+  g_h_stop_from = k + 23;
+  g_h_stop_to = k + 24;
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle(40);
+  check(g_npush == 2 && g_push[1].cyc == k + 22, "ext stop in the fine cycle: the pair as usual");
+  check(cpin(k + 22, ELVER_PIN_RUNNING) && !cpin(k + 23, ELVER_PIN_RUNNING) && g_cinfo[k + 23][4] == 5,
+        "ext stop in the cycle that decides HALT: STOPPED, not DONE");
+  hooks_clear();
+
+  /* SAMPLE: a stop in the cycle before its push cycle pushes nothing; a
+   * stop in the push cycle keeps the record */
+  cwrite(0, 0x400001); /* SEL CH1 */
+  cwrite(1, 0x500000); /* SAMPLE: issues k+1, push in cycle k+17 */
+  cwrite(2, 0x900000);
+  ccmd1(0x61);
+  k = crx_step(0);
+  g_h_stop_from = k + 17;
+  g_h_stop_to = k + 18;
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle(40);
+  check(g_npush == 0 && !cpin(k + 17, ELVER_PIN_RUNNING) && g_cinfo[k + 17][4] == 5 &&
+            cpin(k + 17, ELVER_PIN_OEB_CH_LSB + 1),
+        "ext stop cuts a SAMPLE: no record, OE high, STOPPED");
+  k = crx_step(0);
+  g_h_stop_from = k + 18;
+  g_h_stop_to = k + 19;
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle(40);
+  check(g_npush == 1 && g_push[0].cyc == k + 17 && g_push[0].tag == 1, "ext stop in the push cycle: the record is pushed");
+  check_eq(g_cinfo[k + 18][4], 5, "ext stop in the cycle that decides HALT after SAMPLE: STOPPED");
+  hooks_clear();
+  cidle(4);
+}
+
+/* Time-load port (sections 11 and 17): priority host LOAD_TIME, port, tick;
+ * host_load; the loaded time at L; WAIT_TIME across a load. */
+static void test_hook_tload(void) {
+  long t, j, k;
+  elver_model_init(16, 16, 2, 750);
+  hooks_clear();
+  creset();
+  t = g_cyc + 5;
+  g_h_tload_at = t;
+  g_h_tload_coarse = 0x11223344u;
+  g_h_tload_fine = 0xABCDu;
+  cidle(10);
+  check(g_cinfo[t][0] == 0x11223344 && g_cinfo[t][1] == 0xABCD && g_cinfo[t][2] == 0,
+        "tload: coarse and fine loaded on the edge, prescaler 0");
+  check(g_cinfo[t - 1][0] == 0 && g_cinfo[t + 1][2] == 1, "tload: not before its edge, prescaler counts on");
+  cidle(760);
+  check(g_cinfo[t + 749][1] == 0xABCD && g_cinfo[t + 749][2] == 749 && g_cinfo[t + 750][1] == 0xABCE &&
+            g_cinfo[t + 750][2] == 0,
+        "tload: first fine increment FINE_DIV edges after the load");
+  /* a port load in the cycle of a due tick: the tick is lost */
+  g_h_tload_at = t + 1500; /* cycle t+1499 holds prescaler 749 */
+  g_h_tload_coarse = 5;
+  g_h_tload_fine = 0x0100;
+  while (g_cyc <= t + 1500 + 751) cstep();
+  check(g_cinfo[t + 1499][2] == 749 && g_cinfo[t + 1500][1] == 0x0100 && g_cinfo[t + 1500][2] == 0 &&
+            g_cinfo[t + 1500][0] == 5,
+        "tload on a tick: the load wins, the tick is lost");
+  check(g_cinfo[t + 2249][1] == 0x0100 && g_cinfo[t + 2250][1] == 0x0101, "tload on a tick: next tick 750 edges on");
+  check_eq(g_cinfo[t + 1500][3], 0, "tload: host_load low without a host LOAD_TIME");
+
+  /* host LOAD_TIME and a port load in one cycle: host wins, host_load high
+   * in that cycle only; a port load in the next cycle acts */
+  j = crx_step(6);
+  g_h_tload_at = j;
+  g_h_tload_coarse = 0x77u;
+  g_h_tload_fine = 0x7777u;
+  check_eq(cload_time(0x01020304u, 0x0506u), j, "tload: host LOAD_TIME byte 6 at the predicted step");
+  check(g_cinfo[j][0] == 0x01020304 && g_cinfo[j][1] == 0x0506 && g_cinfo[j][2] == 0,
+        "tload and host LOAD_TIME in one cycle: the host value");
+  check(g_cinfo[j][3] == 1 && g_cinfo[j - 1][3] == 0 && g_cinfo[j + 1][3] == 0,
+        "tload: host_load high for the host load's cycle only");
+  j = crx_step(6);
+  g_h_tload_at = j + 1;
+  g_h_tload_coarse = 0x99u;
+  g_h_tload_fine = 0x9999u;
+  cload_time(0x0A0B0C0Du, 0x0E0Fu);
+  check(g_cinfo[j][0] == 0x0A0B0C0D && g_cinfo[j + 1][0] == 0x99 && g_cinfo[j + 1][1] == 0x9999 &&
+            g_cinfo[j + 1][2] == 0,
+        "tload one cycle after a host load: the port value");
+  hooks_clear();
+
+  /* WAIT_TIME 0x2000 from fine 0x1000, then a port load in cycle k+5 */
+  cwrite(0, 0x302000);
+  cwrite(1, 0x900003); /* CAL on */
+  cwrite(2, 0x900000);
+  cload_time(0, 0x1000);
+  k = crx_step(0);
+  g_h_tload_at = k + 6;
+  g_h_tload_coarse = 0;
+  g_h_tload_fine = 0x3000;
+  ccmd1(0x30);
+  check(cpin(k + 5, ELVER_PIN_RUNNING) && !cpin(k + 6, ELVER_PIN_DAC_CAL_EN) && cpin(k + 7, ELVER_PIN_DAC_CAL_EN),
+        "WAIT_TIME jumped past by the port: ends in cycle L, next issues on L+1");
+  check((g_cinfo[k + 6][5] & 0x02) == 0 && (g_cinfo[k + 7][5] & 0x02) == 0x02,
+        "WAIT_TIME jumped past by the port: LATE on L+1");
+  check_eq(g_cinfo[k + 8][4], 2, "WAIT_TIME jumped past by the port: HALT on L+2");
+  ccmd1(0x60);
+  /* the same jump by a host LOAD_TIME: ends without LATE */
+  cload_time(0, 0x1000);
+  ccmd1(0x30);
+  j = cload_time(0, 0x3000);
+  check(cpin(j - 1, ELVER_PIN_RUNNING) && !cpin(j, ELVER_PIN_DAC_CAL_EN) && cpin(j + 1, ELVER_PIN_DAC_CAL_EN),
+        "WAIT_TIME jumped past by a host load: ends in cycle L");
+  check_eq(g_cinfo[j + 2][5] & 0x02, 0, "WAIT_TIME jumped past by a host load: not LATE");
+  /* a port load onto the target: on time, not LATE */
+  cload_time(0, 0x1000);
+  k = crx_step(0);
+  g_h_tload_at = k + 6;
+  g_h_tload_fine = 0x2000;
+  ccmd1(0x30);
+  check(!cpin(k + 6, ELVER_PIN_DAC_CAL_EN) && cpin(k + 7, ELVER_PIN_DAC_CAL_EN) && (g_cinfo[k + 8][5] & 0x02) == 0,
+        "WAIT_TIME, port load onto the target: ends in cycle L, not LATE");
+  /* a port load short of the target: waits for the match */
+  cload_time(0, 0x1000);
+  k = crx_step(0);
+  g_h_tload_at = k + 6;
+  g_h_tload_fine = 0x1FFF;
+  ccmd1(0x30);
+  while (g_cyc <= k + 760) cstep();
+  check(!cpin(k + 756, ELVER_PIN_DAC_CAL_EN) && cpin(k + 757, ELVER_PIN_DAC_CAL_EN) &&
+            g_cinfo[k + 756][1] == 0x2000 && (g_cinfo[k + 758][5] & 0x02) == 0,
+        "WAIT_TIME, port load short of the target: ends as fine takes the target, not LATE");
+  hooks_clear();
+
+  /* an instruction that issues on L records the loaded time */
+  cwrite(0, 0x100014); /* WAIT 20 */
+  cwrite(1, 0x900001); /* TSTAMP on k+21 */
+  cwrite(2, 0x900000);
+  ccmd1(0x61);
+  k = crx_step(0);
+  g_h_tload_at = k + 21;
+  g_h_tload_coarse = 0xCAFE0001u;
+  g_h_tload_fine = 0x4321u;
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle(40);
+  check(g_npush == 2 && g_push[0].cyc == k + 21 && (uint32_t)g_push[0].payload == 0xCAFE0001u &&
+            (uint32_t)g_push[1].payload == 0x43210000u,
+        "TSTAMP issuing on the load edge: the loaded coarse, fine and prescaler 0");
+  hooks_clear();
+  cidle(4);
+}
+
+/* Memory test (section 17): BUSY for RUN, WRITE_WORD and READ_WORD, RUN also
+ * in the cycle after; the FIFO held empty with OVERFLOW and the dropped
+ * count kept; every word unwritten afterwards. */
+static void test_hook_mem_test(void) {
+  static const uint32_t prog[] = {0x400000, 0xC20046, 0x500000, 0xA00000, 0x900000}; /* 70 SAMPLEs */
+  uint8_t st[10];
+  long m0, m1, k, w;
+  int i, ok;
+  elver_model_init(16, 16, 2, 750);
+  hooks_clear();
+  creset();
+  for (i = 0; i < 5; i++) cwrite(i, prog[i]);
+  cwrite(10, 0x123456);
+  ccmd1(0x30);
+  cidle(1300);
+  cstatus(st);
+  check(st[0] == 2 && st[4] == 64 && st[6] == 6 && (st[3] & 0x08), "mem test setup: FIFO full, 6 dropped, OVERFLOW");
+  ccmd1(0x60 + 0); /* CLEAR_FLAGS clears OVERFLOW and the count: make them again */
+  ccmd1(0x61);
+  ccmd1(0x30);
+  cidle(1300);
+  m0 = g_cyc + 5;
+  g_h_mtest_from = m0;
+  g_h_mtest_to = m0 + 1000;
+  cidle(6);
+  check(cpin(m0 - 1, ELVER_PIN_CAP_AVAIL) && !cpin(m0, ELVER_PIN_CAP_AVAIL) && elver_model_fifo_level() == 0,
+        "mem test: FIFO empty on the edge after the first test cycle");
+  check_eq(elver_model_flags() & 0x08, 0x08, "mem test: OVERFLOW kept");
+  cstatus(st);
+  check(st[4] == 0 && st[6] == 6 && (st[3] & 0x08), "mem test: level 0, dropped count and OVERFLOW kept");
+  cwrite(11, 0x900000);
+  check_eq(elver_model_flags() & 0x20, 0x20, "mem test: WRITE_WORD refused with BUSY");
+  ccmd1(0x60);
+  check_eq(cread_word(10), 0, "mem test: READ_WORD reads 0");
+  check_eq(elver_model_flags() & 0x20, 0x20, "mem test: READ_WORD refused with BUSY");
+  ccmd1(0x60);
+  k = crx_step(0);
+  ccmd1(0x30);
+  check(!cpin(k, ELVER_PIN_RUNNING) && (g_cinfo[k][5] & 0x20) && g_cinfo[k][4] == 2,
+        "mem test: RUN refused with BUSY, state kept");
+  /* the last test cycle is m1-2; a RUN decoded in cycle m1-1 is refused */
+  ccmd1(0x60);
+  k = crx_step(0);
+  m1 = k;
+  g_h_mtest_to = m1;
+  ccmd1(0x30);
+  check(!cpin(k, ELVER_PIN_RUNNING) && (g_cinfo[k][5] & 0x20) && g_cinfo[k][4] == 2,
+        "mem test: RUN in the cycle after memory test refused with BUSY");
+  ccmd1(0x60);
+  /* a RUN one cycle later starts, and halts at once: word 0 unwritten */
+  k = crx_step(0);
+  g_h_mtest_from = k - 100;
+  g_h_mtest_to = k - 1;
+  ccmd1(0x30);
+  check(g_cinfo[k][4] == 3 && !cpin(k, ELVER_PIN_RUNNING) && cpin(k, ELVER_PIN_ERROR) && (g_cinfo[k][5] & 0x20) == 0,
+        "mem test: RUN two cycles after accepted, ERROR");
+  cstatus(st);
+  check(st[1] == 4 && st[2] == 0, "mem test: UNWRITTEN at PC 0 after the test");
+  check_eq(cread_word(10), 0, "mem test: a word written before the test reads 0");
+
+  /* a write in the cycle before memory test: accepted, then lost; a write
+   * whose byte cycle is a test cycle: BUSY */
+  ccmd1(0x60);
+  w = crx_step(4);
+  g_h_mtest_from = w + 1;
+  g_h_mtest_to = w + 20;
+  cwrite(12, 0x900000);
+  check_eq(g_cinfo[w][5] & 0x20, 0, "mem test: write before the first test cycle not refused");
+  check_eq(cread_word(12), 0, "mem test: that write is lost with the rest of the memory");
+  w = crx_step(4);
+  g_h_mtest_from = w;
+  g_h_mtest_to = w + 20;
+  cwrite(12, 0x900000);
+  check_eq(g_cinfo[w][5] & 0x20, 0x20, "mem test: write in the first test cycle refused with BUSY");
+  hooks_clear();
+  ccmd1(0x60);
+  cwrite(12, 0x900000);
+  check_eq(cread_word(12), 0x900000, "mem test: a write after the test is kept");
+  cwrite(0, 0x900000);
+  ccmd1(0x30);
+  cidle(4);
+  ok = elver_model_state() == 2;
+  check(ok, "mem test: program written after the test runs to DONE");
+}
+
 /* Parameters outside the specification's ranges abort elver_model_init. */
 static int init_aborts(int conv, int len, int div, int fine_div) {
   pid_t pid;
@@ -1227,6 +1604,9 @@ int main(void) {
   replay_cmd(g_phase_start, g_cyc, 16, 12, 2, 5, "set B");
 
   test_cmd_entry();
+  test_hook_ext_stop();
+  test_hook_tload();
+  test_hook_mem_test();
   test_init_ranges();
   printf("%d passed, %d failed (%ld steps)\n", g_pass, g_fail, g_cyc);
   return g_fail ? 1 : 0;
