@@ -5,6 +5,7 @@
 
 module tb_top
   import elver_pkg::*;
+  import tb_bench_pkg::*;
 #(
     // Parameters of the design under test, given to elver_top and to the
     // reference model alike (specification, section 4 "Parameters").
@@ -22,14 +23,9 @@ module tb_top
   // Asynchronous inputs never change closer than this to a rising edge, so
   // the values given to the model are exactly those the design samples.
   localparam time EDGE_GUARD = 2000;
-  // Host timing margins, in ps, above the specification's minimums.
-  localparam time CS_SETUP = 5 * CLK_PERIOD;
-  localparam time CS_HOLD = 2 * CLK_PERIOD;
-  localparam time CS_HIGH = 6 * CLK_PERIOD;
   localparam time TRIG_PHASE = 7000;
-  localparam int unsigned MAX_BYTES = 8192;
+  localparam int unsigned MAX_BYTES = SPI_MAX_BYTES;
   localparam int unsigned LOG_DEPTH = 16;
-  localparam int unsigned NUM_PINS = 22;
   localparam longint unsigned DEFAULT_WATCHDOG = 2_000_000;
   localparam int unsigned MEASURE_TIMEOUT = 2000;
   // Edges a failed case keeps running, stimulus held, before it ends: the
@@ -38,76 +34,29 @@ module tb_top
   // sample-clock rise, which may come on the edge after the first mismatch.
   localparam int unsigned POST_FAIL_EDGES = CONV_CYCLES_P + 2;
 
-  // Packed pin layout of the reference model (tests/model/elver_model.h).
-  localparam int unsigned PIN_OEB_HK = 8;
-  localparam int unsigned PIN_HK_SEL = 9;
-  localparam int unsigned PIN_SMPCLK = 11;
-  localparam int unsigned PIN_DAC_SDO = 12;
-  localparam int unsigned PIN_DAC_SCK = 13;
-  localparam int unsigned PIN_DAC_SYNC_N = 14;
-  localparam int unsigned PIN_CAL_EN = 15;
-  localparam int unsigned PIN_MISO = 16;
-  localparam int unsigned PIN_MISO_OE = 17;
-  localparam int unsigned PIN_RUNNING = 18;
-  localparam int unsigned PIN_ERROR = 19;
-  localparam int unsigned PIN_FAIL = 20;
-  localparam int unsigned PIN_CAP_AVAIL = 21;
-
-  localparam logic [NUM_PINS-1:0] MASK_OE = 22'h0001FF;
-  localparam logic [NUM_PINS-1:0] MASK_HK_SEL = 22'h000600;
-  localparam logic [NUM_PINS-1:0] MASK_FRONT = 22'h00FFFF;
-  // Safe state: every OE high, sample clock low, SYNC high, SCK and SDO low,
-  // CAL_EN low (HK_SEL keeps its value).
-  localparam logic [NUM_PINS-1:0] SAFE_MASK = 22'h00F9FF;
-  localparam logic [NUM_PINS-1:0] SAFE_VALUE = 22'h0041FF;
-
-  import "DPI-C" function void elver_model_init(
-    input int conv_cycles,
-    input int dac_frame_len,
-    input int dac_div,
-    input int fine_div
-  );
-  import "DPI-C" function int elver_model_step(
-    input int rst_n,
-    input int spi_sck,
-    input int spi_cs_n,
-    input int spi_mosi,
-    input int trig,
-    input int adc_data
-  );
-  import "DPI-C" function int elver_model_push(
-    output int tag,
-    output int payload,
-    output int pair
-  );
-  import "DPI-C" function int elver_model_state();
-  import "DPI-C" function int elver_model_err_code();
-  import "DPI-C" function int elver_model_err_pc();
-  import "DPI-C" function int elver_model_fifo_level();
-  import "DPI-C" function int elver_model_flags();
-
   // ------------------------------------------------------------ DUT pins
-  logic                clk_i = 1'b0;
-  logic                rst_ni = 1'b0;
-  logic                spi_sck = 1'b0;
-  logic                spi_cs_n = 1'b1;
-  logic                spi_mosi = 1'b0;
-  logic                trig = 1'b0;
-  logic [SAMPLE_W-1:0] adc_data;
-  logic                spi_miso;
-  logic                spi_miso_oe;
-  logic [  NUM_CH-1:0] adc_oeb_ch_n;
-  logic                adc_oeb_hk_n;
-  logic [         1:0] adc_hk_sel;
-  logic                adc_smpclk;
-  logic                dac_sdo;
-  logic                dac_sck;
-  logic                dac_sync_n;
-  logic                dac_cal_en;
-  logic                running;
-  logic                error_pin;
-  logic                fail_pin;
-  logic                cap_avail;
+  // SPI host pins and the host (tb_bench_pkg), built at time 0.
+  tb_spi_if u_spi (.clk(clk_i));
+  assign u_spi.running = running;
+  tb_spi_host                spi = new(u_spi, SPI_OFFGRID, CLK_PERIOD, FIRST_EDGE);
+
+  logic                      clk_i = 1'b0;
+  logic                      rst_ni = 1'b0;
+  logic                      trig = 1'b0;
+  logic       [SAMPLE_W-1:0] adc_data;
+  logic                      spi_miso_oe;
+  logic       [  NUM_CH-1:0] adc_oeb_ch_n;
+  logic                      adc_oeb_hk_n;
+  logic       [         1:0] adc_hk_sel;
+  logic                      adc_smpclk;
+  logic                      dac_sdo;
+  logic                      dac_sck;
+  logic                      dac_sync_n;
+  logic                      dac_cal_en;
+  logic                      running;
+  logic                      error_pin;
+  logic                      fail_pin;
+  logic                      cap_avail;
 
   elver_top #(
       .CONV_CYCLES_P  (CONV_CYCLES_P),
@@ -117,10 +66,10 @@ module tb_top
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .spi_sck_i    (spi_sck),
-      .spi_cs_ni    (spi_cs_n),
-      .spi_mosi_i   (spi_mosi),
-      .spi_miso_o   (spi_miso),
+      .spi_sck_i    (u_spi.sck),
+      .spi_cs_ni    (u_spi.cs_n),
+      .spi_mosi_i   (u_spi.mosi),
+      .spi_miso_o   (u_spi.miso),
       .spi_miso_oe_o(spi_miso_oe),
       .trig_i       (trig),
       .adc_data_i   (adc_data),
@@ -209,44 +158,22 @@ module tb_top
   end
 
   function automatic logic [NUM_PINS-1:0] dut_pins();
-    return {
-      cap_avail,
-      fail_pin,
-      error_pin,
-      running,
-      spi_miso_oe,
-      spi_miso,
-      dac_cal_en,
-      dac_sync_n,
-      dac_sck,
-      dac_sdo,
-      adc_smpclk,
-      adc_hk_sel,
-      adc_oeb_hk_n,
-      adc_oeb_ch_n
-    };
-  endfunction
-
-  function automatic string pin_name(int unsigned index);
-    /* verilator no_inline_task */
-    if (index < PIN_OEB_HK) return $sformatf("adc_oeb_ch_no[%0d]", index);
-    case (index)
-      PIN_OEB_HK: return "adc_oeb_hk_no";
-      PIN_HK_SEL: return "adc_hk_sel_o[0]";
-      PIN_HK_SEL + 1: return "adc_hk_sel_o[1]";
-      PIN_SMPCLK: return "adc_smpclk_o";
-      PIN_DAC_SDO: return "dac_sdo_o";
-      PIN_DAC_SCK: return "dac_sck_o";
-      PIN_DAC_SYNC_N: return "dac_sync_no";
-      PIN_CAL_EN: return "dac_cal_en_o";
-      PIN_MISO: return "spi_miso_o";
-      PIN_MISO_OE: return "spi_miso_oe_o";
-      PIN_RUNNING: return "running_o";
-      PIN_ERROR: return "error_o";
-      PIN_FAIL: return "fail_o";
-      PIN_CAP_AVAIL: return "cap_avail_o";
-      default: return "?";
-    endcase
+    return pack_pins(
+        adc_oeb_ch_n,
+        adc_oeb_hk_n,
+        adc_hk_sel,
+        adc_smpclk,
+        dac_sdo,
+        dac_sck,
+        dac_sync_n,
+        dac_cal_en,
+        u_spi.miso,
+        spi_miso_oe,
+        running,
+        error_pin,
+        fail_pin,
+        cap_avail
+    );
   endfunction
 
   function automatic longint unsigned case_cycle();
@@ -302,8 +229,8 @@ module tb_top
       model_live   = 1'b1;
     end
     prev_exp_pins = exp_pins;
-    exp_pins = NUM_PINS'(elver_model_step(int'(rst_ni), int'(spi_sck), int'(spi_cs_n),
-                                          int'(spi_mosi), int'(trig), int'(adc_data)));
+    exp_pins = NUM_PINS'(elver_model_step(int'(rst_ni), int'(u_spi.sck), int'(u_spi.cs_n),
+                                          int'(u_spi.mosi), int'(trig), int'(adc_data)));
     exp_push = elver_model_push(exp_tag, exp_payload, exp_pair);
   end
 
@@ -312,7 +239,7 @@ module tb_top
   always @(negedge clk_i) begin
     logic [NUM_PINS-1:0] actual;
     logic [NUM_PINS-1:0] changed;
-    int act_pair;
+    string mismatch;
     if (model_live && case_active && !case_failed) begin
       actual = dut_pins();
       changed = (exp_pins ^ prev_exp_pins) & ~(22'(1) << PIN_MISO) & ~(22'(1) << PIN_DAC_SCK)
@@ -324,43 +251,23 @@ module tb_top
         log_event($sformatf("push tag %0d payload 0x%08h pair %0d", exp_tag, exp_payload, exp_pair
                   ));
       end
-      for (int unsigned i = 0; i < NUM_PINS; i++) begin
-        if (actual[i] !== exp_pins[i]) begin
-          fail_case($sformatf(
-                    "cycle %0d pin %s expected %0b actual %0b",
-                    case_cycle(),
-                    pin_name(
-                        i
-                    ),
-                    exp_pins[i],
-                    actual[i]
-                    ));
-          break;
-        end
-      end
-      act_pair = u_dut.u_core.push_bus.pair_first ? 1 : (u_dut.u_core.push_bus.pair_second ? 2 : 0);
-      if (!case_failed && (u_dut.u_core.push_bus.push !== (exp_push != 0))) begin
-        fail_case($sformatf(
-                  "cycle %0d push expected %0d actual %0b",
-                  case_cycle(),
-                  exp_push != 0,
-                  u_dut.u_core.push_bus.push
-                  ));
-      end else if (!case_failed && exp_push != 0) begin
-        pushes_seen++;
-        if (u_dut.u_core.push_bus.tag !== exp_tag[TAG_W-1:0]
-            || u_dut.u_core.push_bus.payload !== exp_payload[PAYLOAD_W-1:0] || act_pair != exp_pair) begin
-          fail_case($sformatf(
-                    "cycle %0d push record expected tag %0d payload 0x%08h pair %0d actual tag %0d payload 0x%08h pair %0d",
-                    case_cycle(),
-                    exp_tag,
-                    exp_payload,
-                    exp_pair,
-                    u_dut.u_core.push_bus.tag,
-                    u_dut.u_core.push_bus.payload,
-                    act_pair
-                    ));
-        end
+      mismatch = compare_pins(case_cycle(), actual, exp_pins, '1);
+      if (mismatch != "") fail_case(mismatch);
+      if (!case_failed) begin
+        mismatch = compare_push(
+          case_cycle(),
+          u_dut.u_core.push_bus.push,
+          u_dut.u_core.push_bus.tag,
+          u_dut.u_core.push_bus.payload,
+          u_dut.u_core.push_bus.pair_first,
+          u_dut.u_core.push_bus.pair_second,
+          exp_push,
+          exp_tag,
+          exp_payload,
+          exp_pair
+        );
+        if (mismatch != "") fail_case(mismatch);
+        else if (exp_push != 0) pushes_seen++;
       end
     end
   end
@@ -384,10 +291,6 @@ module tb_top
   longint unsigned                meas_edge0 = 0;
   time                            meas_time0 = 0;
   logic            [NUM_PINS-1:0] meas_snapshot = '0;
-
-  function automatic bit pins_safe(logic [NUM_PINS-1:0] pins);
-    return (pins & SAFE_MASK) == SAFE_VALUE;
-  endfunction
 
   // Called at the instant of the asynchronous reference event.
   function automatic void note_ref(ref_e kind);
@@ -428,55 +331,22 @@ module tb_top
   end
 
   // ------------------------------------------------------- SPI host
-  real          spi_period_ns = 81.380;
-  real          spi_phase_ns = 0.0;
-  time          last_cs_rise = 0;
-  byte unsigned tx_buf                 [MAX_BYTES];
-  byte unsigned rx_buf                 [MAX_BYTES];
-  time          byte_first_rise        [MAX_BYTES];
-  int           rx_len = 0;
+  // The reference instants of the RUN and ABORT latencies, and the frame
+  // lines of the event log, as the host leaves them.
+  always @(u_spi.cmd_rise_count) begin
+    if (u_spi.cmd_byte == CMD_RUN) note_ref(REF_RUN);
+    if (u_spi.cmd_byte == CMD_ABORT) note_ref(REF_ABORT);
+  end
 
-  // One CS_n-low frame, mode 0: MOSI changes while SCK is low, both sides
-  // sample at SCK rise. nbits may stop the frame inside a byte.
+  always @(u_spi.frame_count) log_event(spi.frame_note);
+
   task automatic spi_frame(int nbits);
-    time half;
-    time rise_t;
-    int  byte_index;
-    int  bit_index;
-    half   = time'(spi_period_ns * 500.0);
-    rise_t = $time;
-    if (rise_t < last_cs_rise + CS_HIGH) rise_t = last_cs_rise + CS_HIGH;
-    rise_t = offgrid(rise_t + time'(spi_phase_ns * 1000.0));
-    wait_until(rise_t);
-    log_event($sformatf("frame 0x%02h, %0d bits", tx_buf[0], nbits));
-    spi_mosi = tx_buf[0][7];
-    spi_cs_n = 1'b0;
-    rise_t   = offgrid($time + ((half > CS_SETUP) ? half : CS_SETUP));
-    for (int b = 0; b < nbits; b++) begin
-      byte_index = b / 8;
-      bit_index  = 7 - (b % 8);
-      wait_until(rise_t);
-      rx_buf[byte_index][bit_index] = spi_miso;
-      spi_sck = 1'b1;
-      if (bit_index == 7) byte_first_rise[byte_index] = $time;
-      if (byte_index == 0 && bit_index == 0) begin
-        if (tx_buf[0] == CMD_RUN) note_ref(REF_RUN);
-        if (tx_buf[0] == CMD_ABORT) note_ref(REF_ABORT);
-      end
-      wait_until(offgrid($time + half));
-      spi_sck = 1'b0;
-      if (b + 1 < nbits) spi_mosi = tx_buf[(b+1)/8][7-((b+1)%8)];
-      rise_t = offgrid($time + half);
-    end
-    wait_until(offgrid($time + ((half > CS_HOLD) ? half : CS_HOLD)));
-    spi_cs_n = 1'b1;
-    spi_mosi = 1'b0;
-    last_cs_rise = $time;
-    rx_len = (nbits + 7) / 8;
+    bit missed;
+    spi.frame_bits(nbits, 0, 0, missed);
   endtask
 
   task automatic spi_command(int nbytes);
-    for (int i = 1; i < nbytes; i++) tx_buf[i] = 8'h00;
+    for (int i = 1; i < nbytes; i++) spi.tx_buf[i] = 8'h00;
     spi_frame(nbytes * 8);
   endtask
 
@@ -501,11 +371,17 @@ module tb_top
     first_t = 0;
     last_t = 0;
     for (int k = 0; k < count; k++) begin
-      record = {rx_buf[2+5*k], rx_buf[3+5*k], rx_buf[4+5*k], rx_buf[5+5*k], rx_buf[6+5*k]};
+      record = {
+        spi.rx_buf[2+5*k],
+        spi.rx_buf[3+5*k],
+        spi.rx_buf[4+5*k],
+        spi.rx_buf[5+5*k],
+        spi.rx_buf[6+5*k]
+      };
       stream_records.push_back(record);
       if (record[REC_VALID_BIT]) begin
-        if (valid_count == 0) first_t = byte_first_rise[2+5*k];
-        last_t = byte_first_rise[2+5*k];
+        if (valid_count == 0) first_t = spi.byte_first_rise[2+5*k];
+        last_t = spi.byte_first_rise[2+5*k];
         valid_count++;
       end
     end
@@ -696,28 +572,28 @@ module tb_top
         need_args(1);
         if (!parse_real(toks[1], rvalue) || rvalue * 1000.0 < real'(4 * CLK_PERIOD) - 0.5) begin
           fail_case($sformatf("line %0d: SCK period '%s' below 4 core cycles", line_no, toks[1]));
-        end else spi_period_ns = rvalue;
+        end else spi.period_ns = rvalue;
       end
       "spi_phase": begin
         need_args(1);
         if (!parse_real(toks[1], rvalue)) fail_case($sformatf("line %0d: bad phase", line_no));
-        else spi_phase_ns = rvalue;
+        else spi.phase_ns = rvalue;
       end
       "nop", "run", "abort", "clear_flags", "clear_fifo": begin
         need_args(0);
         case (cmd)
-          "nop": tx_buf[0] = CMD_NOP;
-          "run": tx_buf[0] = CMD_RUN;
-          "abort": tx_buf[0] = CMD_ABORT;
-          "clear_flags": tx_buf[0] = CMD_CLEAR_FLAGS;
-          default: tx_buf[0] = CMD_CLEAR_FIFO;
+          "nop": spi.tx_buf[0] = CMD_NOP;
+          "run": spi.tx_buf[0] = CMD_RUN;
+          "abort": spi.tx_buf[0] = CMD_ABORT;
+          "clear_flags": spi.tx_buf[0] = CMD_CLEAR_FLAGS;
+          default: spi.tx_buf[0] = CMD_CLEAR_FIFO;
         endcase
         spi_command(1);
         keep_rx();
       end
       "read_id": begin
         need_args(0);
-        tx_buf[0] = CMD_READ_ID;
+        spi.tx_buf[0] = CMD_READ_ID;
         spi_command(6);
         keep_rx();
       end
@@ -734,17 +610,17 @@ module tb_top
       end
       "read_word": begin
         need_args(1);
-        tx_buf[0] = CMD_READ_WORD;
-        tx_buf[1] = 8'(arg(1));
-        for (int i = 2; i < 6; i++) tx_buf[i] = 8'h00;
+        spi.tx_buf[0] = CMD_READ_WORD;
+        spi.tx_buf[1] = 8'(arg(1));
+        for (int i = 2; i < 6; i++) spi.tx_buf[i] = 8'h00;
         spi_frame(6 * 8);
         keep_rx();
       end
       "status": begin
         need_args(0);
-        tx_buf[0] = CMD_READ_STATUS;
+        spi.tx_buf[0] = CMD_READ_STATUS;
         spi_command(2 + STATUS_BYTES);
-        for (int i = 0; i < STATUS_BYTES; i++) status_bytes[i] = rx_buf[2+i];
+        for (int i = 0; i < STATUS_BYTES; i++) status_bytes[i] = spi.rx_buf[2+i];
         status_valid = 1'b1;
         keep_rx();
         log_event($sformatf(
@@ -758,7 +634,7 @@ module tb_top
       end
       "time": begin
         need_args(0);
-        tx_buf[0] = CMD_READ_TIME;
+        spi.tx_buf[0] = CMD_READ_TIME;
         spi_command(8);
         keep_rx();
       end
@@ -766,10 +642,10 @@ module tb_top
         need_args(2);
         value = arg(1);
         value2 = arg(2);
-        tx_buf[0] = CMD_LOAD_TIME;
-        for (int i = 0; i < 4; i++) tx_buf[1+i] = 8'(value >> (24 - 8 * i));
-        tx_buf[5] = 8'(value2 >> 8);
-        tx_buf[6] = 8'(value2);
+        spi.tx_buf[0] = CMD_LOAD_TIME;
+        for (int i = 0; i < 4; i++) spi.tx_buf[1+i] = 8'(value >> (24 - 8 * i));
+        spi.tx_buf[5] = 8'(value2 >> 8);
+        spi.tx_buf[6] = 8'(value2);
         spi_frame(7 * 8);
         keep_rx();
       end
@@ -778,7 +654,7 @@ module tb_top
         value = arg(1);
         if (value > (MAX_BYTES - 2) / 5) fail_case($sformatf("line %0d: stream too long", line_no));
         else begin
-          tx_buf[0] = CMD_STREAM;
+          spi.tx_buf[0] = CMD_STREAM;
           spi_command(2 + 5 * int'(value));
           keep_rx();
           decode_stream(int'(value));
@@ -796,7 +672,7 @@ module tb_top
               fail_case($sformatf("line %0d: bad bit count", line_no));
             end
           end else begin
-            tx_buf[count] = 8'(arg(i));
+            spi.tx_buf[count] = 8'(arg(i));
             count++;
           end
         end
@@ -1019,18 +895,18 @@ module tb_top
   endtask
 
   task automatic write_word(longint unsigned addr, longint unsigned word);
-    tx_buf[0] = CMD_WRITE_WORD;
-    tx_buf[1] = 8'(addr);
-    tx_buf[2] = 8'(word >> 16);
-    tx_buf[3] = 8'(word >> 8);
-    tx_buf[4] = 8'(word);
+    spi.tx_buf[0] = CMD_WRITE_WORD;
+    spi.tx_buf[1] = 8'(addr);
+    spi.tx_buf[2] = 8'(word >> 16);
+    spi.tx_buf[3] = 8'(word >> 8);
+    spi.tx_buf[4] = 8'(word);
     spi_frame(5 * 8);
     keep_rx();
   endtask
 
   function automatic void keep_rx();
-    last_rx_len = (rx_len < 8) ? rx_len : 8;
-    for (int i = 0; i < last_rx_len; i++) last_rx[i] = rx_buf[i];
+    last_rx_len = (spi.rx_len < 8) ? spi.rx_len : 8;
+    for (int i = 0; i < last_rx_len; i++) last_rx[i] = spi.rx_buf[i];
   endfunction
 
   task automatic interpret(string path);
@@ -1075,9 +951,9 @@ module tb_top
     wait_offgrid();
     bench_clear = 1'b1;
     rst_ni = 1'b0;
-    spi_cs_n = 1'b1;
-    spi_sck = 1'b0;
-    spi_mosi = 1'b0;
+    u_spi.cs_n = 1'b1;
+    u_spi.sck = 1'b0;
+    u_spi.mosi = 1'b0;
     trig = 1'b0;
     model_reinit = 1'b1;
     meas_armed = 1'b0;
@@ -1087,8 +963,7 @@ module tb_top
     last_rx_len = 0;
     dac_bad_allowed = 0;
     sample_check_index = 0;
-    spi_period_ns = 81.380;
-    spi_phase_ns = 0.0;
+    spi.set_default_rate();
     watchdog_cycles = DEFAULT_WATCHDOG;
     log_count = 0;
     pushes_seen = 0;
