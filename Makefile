@@ -49,20 +49,24 @@ test:
 	python3 tests/run_tests.py
 
 # RUN and ABORT over JTAG on the system top, in core edges after the TCK rise
-# of bit 7 of the command byte (JTAG page, section "Figures"): builds and runs
-# the tb_sys_jtag bench (also run by make test) and prints its figures.
+# of bit 7 of the command byte, and the streaming rate (JTAG page, section
+# "Figures"): builds the system bench tb_sys (also run by make test) and runs
+# its JTAG scenarios that measure them.
 JTAG_LATENCY_DIR := $(BUILD)/jtag_ver/latency
+JTAG_LATENCY_SCENARIOS := jtag_basic jtag_busy_abort jtag_stream_rate
 .PHONY: jtag-latency
 jtag-latency:
 	mkdir -p $(JTAG_LATENCY_DIR)
-	verilator --binary --timing -j 2 --top-module tb_sys_jtag --timescale 1ps/1ps --x-initial unique \
+	verilator --binary --timing -j 2 --top-module tb_sys --timescale 1ps/1ps --x-initial unique \
 	  --x-assign unique --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -Mdir $(JTAG_LATENCY_DIR) \
-	  -o tb_sys_jtag $$(grep -v '^//' tests/unit/tb_sys_jtag.f) > $(JTAG_LATENCY_DIR)/build.log 2>&1 \
+	  -o tb_sys $$(grep -v '^//' tests/tb/tb_sys.f) > $(JTAG_LATENCY_DIR)/build.log 2>&1 \
 	  || { grep '%Error' $(JTAG_LATENCY_DIR)/build.log | head -20; exit 1; }
-	$(JTAG_LATENCY_DIR)/tb_sys_jtag +verilator+rand+reset+2 +verilator+seed+7 \
-	  > $(JTAG_LATENCY_DIR)/run.log 2>&1 || { grep -i 'fail\|error' $(JTAG_LATENCY_DIR)/run.log; exit 1; }
-	grep -q '^PASS tb_sys_jtag' $(JTAG_LATENCY_DIR)/run.log
-	grep '^MEASURE jtag_' $(JTAG_LATENCY_DIR)/run.log
+	for s in $(JTAG_LATENCY_SCENARIOS); do \
+	  $(JTAG_LATENCY_DIR)/tb_sys +scenario=$$s +verilator+rand+reset+2 +verilator+seed+7 \
+	    > $(JTAG_LATENCY_DIR)/$$s.log 2>&1 || { grep -i 'fail\|error' $(JTAG_LATENCY_DIR)/$$s.log; exit 1; }; \
+	  grep -q "^PASS tb_sys:$$s$$" $(JTAG_LATENCY_DIR)/$$s.log || exit 1; \
+	done
+	cat $(foreach s,$(JTAG_LATENCY_SCENARIOS),$(JTAG_LATENCY_DIR)/$(s).log) | grep '^MEASURE jtag_'
 
 elab:
 	mkdir -p $(BUILD)/elab

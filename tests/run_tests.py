@@ -85,7 +85,8 @@ def report(name, passed, detail=""):
 
 def read_filelist(path):
     """Source paths of a file list, relative to the repository root; a line
-    "-f LIST" reads that list in its place, as the simulators and slang do."""
+    "-f LIST" reads that list in its place, as the simulators and slang do; a
+    line starting with "+" (+incdir+DIR) is kept as it is."""
     sources = []
     with open(path, encoding="ascii") as flist:
         for line in flist:
@@ -94,6 +95,9 @@ def read_filelist(path):
                 continue
             if entry.startswith("-f "):
                 sources += read_filelist(os.path.join(ROOT, entry[3:].strip()))
+            elif entry.startswith("+"):
+                # An option such as +incdir+DIR, passed on as it is.
+                sources.append(entry)
             else:
                 sources.append(os.path.join(ROOT, entry))
     return sources
@@ -180,14 +184,83 @@ def build_and_run_unit(flist):
     return name, bool(passed), detail
 
 
+SYS_NAME = "tb_sys"
+SYS_LIST = os.path.join(ROOT, "tests", "tb", "tb_sys.f")
+
+
+def build_sys(obj_dir, extra=None, jobs=2):
+    """Builds the system-top bench (tests/tb/tb_sys.f) into obj_dir; returns
+    (error, executable)."""
+    os.makedirs(obj_dir, exist_ok=True)
+    if not os.path.exists(SYS_LIST):
+        return "tests/tb/tb_sys.f is missing", None
+    sources = read_filelist(SYS_LIST)
+    missing = [src for src in sources if not src.startswith("+") and not os.path.exists(src)]
+    if missing:
+        return "missing sources: " + " ".join(os.path.relpath(m, ROOT) for m in missing), None
+    cmd = ["verilator", "--binary", "--timing", "-j", str(jobs), "--top-module", SYS_NAME,
+           "--timescale", "1ps/1ps", "--x-initial", "unique", "--x-assign", "unique",
+           "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-CFLAGS", "-O1",
+           "-Mdir", obj_dir, "-o", SYS_NAME] + (extra or []) + sources
+    with open(os.path.join(obj_dir, "build.log"), "w", encoding="utf-8") as log:
+        proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=False)
+    exe = os.path.join(obj_dir, SYS_NAME)
+    if proc.returncode != 0 or not os.path.exists(exe):
+        return "verilator build failed, see %s" % os.path.relpath(obj_dir, ROOT), None
+    return None, exe
+
+
+def sys_scenarios(exe):
+    """The scenario names the bench lists (+scenario=list)."""
+    proc = subprocess.run([exe, "+scenario=list"], capture_output=True, text=True, check=False,
+                          timeout=60)
+    return re.findall(r"^SCENARIO (\S+)$", proc.stdout, re.M)
+
+
+def run_sys_scenario(exe, name, extra=None):
+    """One scenario in its own process; it passes when the bench exits 0 and
+    prints 'PASS tb_sys:NAME'."""
+    try:
+        run = subprocess.run([exe, "+scenario=" + name, "+verilator+rand+reset+2",
+                              "+verilator+seed+7"] + (extra or []),
+                             capture_output=True, text=True, check=False, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return name, False, "time-out", ""
+    text = run.stdout + run.stderr
+    passed = run.returncode == 0 and re.search(r"^PASS %s:%s$" % (SYS_NAME, re.escape(name)),
+                                               text, re.M)
+    detail = "" if passed else (" | ".join(l for l in text.splitlines()
+                                           if "FAIL" in l or "Error" in l or "rror:" in l)[:400]
+                                or "exit %d" % run.returncode)
+    return name, bool(passed), detail, text
+
+
 def run_units():
     benches = sorted(glob.glob(os.path.join(ROOT, "tests", "unit", "*.f")))
     if not benches:
         report("unit", False, "no unit bench in tests/unit/")
         return
+    sys_obj = os.path.join(BUILD, "sys", "obj")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, JOBS // 2)) as pool:
+        # The system bench is the longest build: it starts first.
+        sys_build = pool.submit(build_sys, sys_obj)
         for name, passed, detail in pool.map(build_and_run_unit, benches):
             report(name, passed, detail)
+        error, exe = sys_build.result()
+    if error:
+        report(SYS_NAME, False, error)
+        return
+    names = sys_scenarios(exe)
+    if not names:
+        report(SYS_NAME, False, "the bench lists no scenario")
+        return
+    logs = os.path.join(BUILD, "sys", "logs")
+    os.makedirs(logs, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=JOBS) as pool:
+        for name, passed, detail, text in pool.map(lambda n: run_sys_scenario(exe, n), names):
+            with open(os.path.join(logs, name + ".log"), "w", encoding="utf-8") as log:
+                log.write(text)
+            report("%s:%s" % (SYS_NAME, name), passed, detail)
 
 
 def run_list(args):

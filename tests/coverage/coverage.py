@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""elver-seq code and test-plan coverage: builds the top-level bench and every
-unit bench with Verilator line and user coverage, runs the directed cases, a
-subset of the random programs and the unit benches, merges the data files
-with verilator_coverage and checks line, branch and cover-point figures."""
+"""elver-seq code and test-plan coverage: builds the top-level bench, every
+unit bench and the system-top bench with Verilator line and user coverage,
+runs the directed cases, a subset of the random programs, the unit benches
+and every system scenario, merges the data files with verilator_coverage and
+checks line, branch and cover-point figures."""
 
 import argparse
 import concurrent.futures
@@ -82,12 +83,15 @@ def build_all(jobs):
     for flist in sorted(glob.glob(os.path.join(ROOT, "tests", "unit", "*.f"))):
         name = os.path.splitext(os.path.basename(flist))[0]
         builds[name] = (name, read_filelist(flist), [config, "-CFLAGS", "-O1"])
+    # The system-top bench: one build, one run per scenario (run_all).
+    builds[runner.SYS_NAME] = (runner.SYS_NAME, read_filelist(runner.SYS_LIST),
+                               [config, "-CFLAGS", "-O1"])
     result = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         futures = {}
         # Largest source lists first, so that the long builds start at once.
         for name, (top, sources, extra) in sorted(builds.items(), key=lambda b: -len(b[1][1])):
-            missing = [s for s in sources if not os.path.exists(s)]
+            missing = [s for s in sources if not s.startswith("+") and not os.path.exists(s)]
             if missing:
                 fail("%s: missing sources %s" % (name, " ".join(missing)))
                 continue
@@ -128,7 +132,16 @@ def run_all(exes, jobs, per_seed):
     rand = ["+verilator+rand+reset+2"]
     jobs_list = []
     for name, (exe, _) in exes.items():
-        if name != "tb_top":
+        if name == runner.SYS_NAME:
+            scenarios = runner.sys_scenarios(exe)
+            if not scenarios:
+                fail("%s: the bench lists no scenario" % name)
+            for scenario in scenarios:
+                full = "%s:%s" % (name, scenario)
+                jobs_list.append(("unit " + full, [exe, "+scenario=" + scenario] + rand
+                                  + ["+verilator+seed+7"],
+                                  os.path.join(dats, "unit_%s_%s.dat" % (name, scenario)), full))
+        elif name != "tb_top":
             jobs_list.append(("unit " + name, [exe] + rand + ["+verilator+seed+7"],
                               os.path.join(dats, "unit_%s.dat" % name), name))
     if "tb_top" in exes:
