@@ -220,6 +220,8 @@ module tb_sys;
   // Check MISO bytes against the bytes the model offered (off while a drain
   // engine may own the FIFO).
   bit                 check_miso;
+  // The time-load port's host_load sampled in the cycle before the last edge.
+  logic               host_load_seen;
   // Every record the sequencer pushed, in order: {tag, payload}.
   logic        [35:0] model_records      [$];
 
@@ -262,6 +264,9 @@ module tb_sys;
     exp_payload = payload;
     exp_pair = pair;
     if (exp_push != 0) model_records.push_back({4'(tag), 32'(payload)});
+    if (rst_n && model_valid && host_load_seen !== (elver_model_host_load() != 0))
+      fail_stop($sformatf("tload.host_load %b, model %0d", host_load_seen, elver_model_host_load()
+                ));
     if (!rst_n) model_valid = 1'b1;
     cycle = cycle + 1;
     if (!rst_n) begin
@@ -359,10 +364,38 @@ module tb_sys;
         exp_pair
       );
       if (mismatch != "") fail_stop(mismatch);
+      // The push observation hook carries every push as the core makes it.
+      mismatch = compare_push(
+        cycle,
+        u_dut.push_obs_bus.push,
+        u_dut.push_obs_bus.tag,
+        u_dut.push_obs_bus.payload,
+        u_dut.push_obs_bus.pair_first,
+        u_dut.push_obs_bus.pair_second,
+        exp_push,
+        exp_tag,
+        exp_payload,
+        exp_pair
+      );
+      if (mismatch != "") fail_stop({"push_obs: ", mismatch});
+      // The time base's registers on the time-load port.
+      if (u_dut.tload_bus.coarse !== 32'(elver_model_coarse())
+          || u_dut.tload_bus.fine !== 16'(elver_model_fine())
+          || u_dut.tload_bus.presc !== 10'(elver_model_presc()))
+        fail_stop($sformatf(
+                  "time %h.%h presc %0d, model %h.%h presc %0d",
+                  u_dut.tload_bus.coarse,
+                  u_dut.tload_bus.fine,
+                  u_dut.tload_bus.presc,
+                  elver_model_coarse(),
+                  elver_model_fine(),
+                  elver_model_presc()
+                  ));
       if (tdo !== j_tdo) fail_stop($sformatf("tdo %b, expected %b", tdo, j_tdo));
       if (tdo_oe !== j_tdo_oe) fail_stop($sformatf("tdo_oe %b, expected %b", tdo_oe, j_tdo_oe));
       if (run_forbidden && running) fail_stop("a refused frame's RUN started the sequencer");
     end
+    host_load_seen = u_dut.tload_bus.host_load;
     if (j_start) begin
       jtag_taken.delete();
       jtag_load_cycles.delete();
@@ -448,6 +481,7 @@ module tb_sys;
     run_forbidden = 1'b0;
     compare_mask = ~MASK_SPI;
     check_miso = 1'b1;
+    host_load_seen = 1'b0;
     rst_n = 1'b0;
     trig = 1'b0;
     adc_data = 14'd0;

@@ -102,16 +102,19 @@
       .irq_o        (irq)
   );
 
-  // The design's companion hooks as the model takes them (sequencer
-  // specification, section 17), in the cycle before each edge. Until the
-  // core has them they are 0 here; a scenario group sets them from the
-  // design's hook signals or from its own reference:
-  //   hook_stop   the companion part of the external stop request (the
-  //               arbiter's cross-transport ABORT is predicted by the bench)
-  //   hook_tload, hook_tload_coarse, hook_tload_fine   the time-load port
-  //   hook_mem_test                                    memory test
-  logic        hook_stop = 1'b0;
-  logic        hook_tload = 1'b0;
-  logic [31:0] hook_tload_coarse = '0;
-  logic [15:0] hook_tload_fine = '0;
-  logic        hook_mem_test = 1'b0;
+  // The core hooks of the design as the model takes them (sequencer
+  // specification, section 17), in the cycle before each edge. The
+  // cross-transport ABORT part of the external stop request is predicted by
+  // the bench's arbiter reference; the rest is read from the system top's
+  // hook wiring, where a companion block drives it (tied off until then). A
+  // scenario group checks those drives against its own reference.
+  logic        hook_stop;
+  logic        hook_tload;
+  logic [31:0] hook_tload_coarse;
+  logic [15:0] hook_tload_fine;
+  logic        hook_mem_test;
+  assign hook_stop = u_dut.hk_stop;
+  assign hook_tload = u_dut.tload_bus.load;
+  assign hook_tload_coarse = u_dut.tload_bus.load_coarse;
+  assign hook_tload_fine = u_dut.tload_bus.load_fine;
+  assign hook_mem_test = u_dut.mtest_prog_bus.test_mode || u_dut.mtest_cap_bus.test_mode;

@@ -1,17 +1,26 @@
-# Top-level testbench
+# Top-level and system-top testbenches
 
 `tb_top` runs `elver_top` against the C reference model
 (`tests/model/elver_model.c`) through DPI-C, one model step per rising edge of
 `clk_i`. Stimulus comes from case files (`tests/cases/README.md` gives the
 format); `tests/run_tests.py` builds the bench once with Verilator and runs
-every case.
+every case. `tb_sys` runs `elver_sys_top` (section "System-top bench"
+below). Both use the bench package `tb_bench_pkg`.
 
 | file | content |
 |---|---|
-| `tb_top.sv` | clock, DUT, model stepping and comparison, SPI host, trigger driver, latency measurement, case interpreter, VCD writer |
+| `tb_bench_pkg.sv` | the model's DPI-C entries and packed pin layout, the per-cycle comparison of the sequencer pins (`compare_pins`) and of the capture push (`compare_push`), and the SPI host class `tb_spi_host`: frames of bits or bytes in three timings (`SPI_OFFGRID`: SCK period and phase in ns, every change 2 ns from a clock edge; `SPI_GRID`: whole core cycles; `SPI_RANDOM`: random margins above the specification's minimums, CS_n edges placeable in a given cycle), and the helpers `command`, `write_word`, `load_program`, `read_word`, `read_status`, `stream`, `wait_not_running` |
+| `tb_spi_if.sv` | the SPI host's pins with the core clock, a cycle count, and the host's notes to its bench (frame starts, the rise of the command byte's last bit) |
+| `tb_top.sv` | clock, DUT, model stepping and comparison, trigger driver, latency measurement, case interpreter, VCD writer; its SPI host is `tb_spi_host` in `SPI_OFFGRID` timing |
 | `tb_adc.sv` | behavioral ADC: eight channels, four housekeeping inputs behind HK_SEL, one shared bus |
 | `tb_dac.sv` | behavioral DAC: deserializes SYNC frames |
-| `tb.f` | file list of the bench |
+| `tb.f` | file list of `tb_top` |
+| `tb_sys.sv`, `tb_sys.f` | the system-top bench and its file list |
+| `tb_sys_dut.svh` | every pin of `elver_sys_top`, its one instance, and the core hook signals the model takes |
+| `tb_sys_jtag_host.svh` | JTAG scans and CMD frames through the adapter model (one server process), host commands over JTAG |
+| `tb_sys_apb.svh` | AHB slave memory and arbiter model, APB driver over the 16-bit system address map |
+| `tb_sys_scenarios.svh` | the list of scenario groups |
+| `tb_sys_drain.svh`, `tb_sys_jtag.svh`, `tb_sys_xabort.svh` | the scenario groups |
 
 ## Running
 
@@ -128,3 +137,81 @@ event to that edge in ns. The case `latency` measures:
 
 The runner reads the `MEASURE` lines, prints the table and checks the limits
 again; a missing figure fails the test.
+
+## System-top bench
+
+`tb_sys` builds `elver_sys_top` once (`tb_sys.f`) and runs one scenario a
+process: `tb_sys +scenario=NAME`; `+scenario=list` prints a `SCENARIO NAME`
+line for each. A scenario passes when it prints `PASS tb_sys:NAME`; the
+runner (`tests/run_tests.py`, after the unit benches) and `make coverage`
+run every listed scenario in parallel and report it as `tb_sys:NAME`. Each
+scenario starts from a reset with its own fixed seed (from its name), under
+the cycle watchdog of `tests/unit/tb_unit_shell.sv`.
+
+Checked on every cycle, whatever the scenario:
+
+- The SPI reference (sequencer specification, section 12), the JTAG
+  reference `tests/unit/tb_jtag_ref.sv` (JTAG front end specification) and an
+  arbiter reference (JTAG page, section 9) predict the command-port events;
+  the C model's command-port entry steps on them. The arbiter reference also
+  predicts the cross-transport ABORT (system page, section 3): a refused
+  frame whose first complete byte is ABORT raises the external stop request
+  in its byte cycle.
+- Every sequencer pin but MISO and MISO_OE against the model (drain
+  scenarios also leave out CAP_AVAIL: the model has no drain engine); the
+  core's capture push and the push observation hook against the model's
+  push; the time base's coarse, fine and prescaler and `host_load` on the
+  time-load port against the model; TDO and TDO_OE against the JTAG
+  reference; every TDO byte, and every MISO byte outside the drain
+  scenarios, against the byte the model (or the refusal, 0xFF) offered.
+- The bound checkers of `checkers.f`, `drain_checkers.f` and
+  `jtag_checkers.f`.
+
+| group | scenarios | what |
+|---|---|---|
+| drain (`tb_sys_drain.svh`) | `drain_b2b`, `drain_owner`, `drain_error`, `drain_abort`, `drain_clear_fifo`, `drain_full_ring` | programs over SPI (`SPI_GRID`); the drain engine writes the records to the AHB memory model; every model record appears once, in the ring (VALID, next sequence number) or in the host stream; owner switch while the host streams, ERROR with recovery, ABORT, CLEAR_FIFO, a full ring |
+| JTAG (`tb_sys_jtag.svh`) | `jtag_basic`, `jtag_busy_abort`, `jtag_stream_rate`, `jtag_collisions`, `jtag_random` | every host command over JTAG; BUSY, ABORT in a DAC frame, flags, the STATUS instruction, TRST_N and Exit1-DR mid-frame; the streaming rate; collisions either way, same-cycle starts, an end and a start in one cycle; 2,000 random frames with SPI frames at random offsets. `jtag_basic`, `jtag_busy_abort` and `jtag_stream_rate` print the `MEASURE jtag_*` figures of the JTAG page, section 10 (`make jtag-latency`) |
+| cross-transport ABORT (`tb_sys_xabort.svh`) | `xabort_jtag_in_spi`, `xabort_spi_in_jtag` | a running program; an SPI STREAM frame owns the port and a JTAG frame starts (or the reverse): with ABORT in its byte 1 nothing stops; with ABORT as its command byte the program stops on the edge after that byte cycle, state STOPPED, COLLISION set, the refused frame reads 0xFF; a refused ABORT while stopped changes nothing; RUN from STOPPED |
+
+### Adding a scenario group
+
+A companion block (HK limit monitor, time sync, memory BIST) adds its
+scenarios in three steps:
+
+1. A file `tb_sys_GROUP.svh` with a task per scenario and one dispatch task
+   `run_GROUP(input string name, input bit listing, inout bit found)`: with
+   `listing` it prints `SCENARIO NAME` for each of its scenarios, otherwise
+   it runs the named one and sets `found` (leaving it clear for a name that
+   is not its own). Scenario tasks use the bench's helpers: `spi` (the SPI
+   host), the JTAG commands, `apb_read` / `apb_write` (16-bit system
+   address), `wait_cycles`, `wait_not_running`, `fail`.
+2. Two lines in `tb_sys_scenarios.svh`: its include and its call.
+3. New ports of the system top go into `tb_sys_dut.svh` only: a new input is
+   tied off there (or driven by the group), a new output declared.
+
+The core hooks reach the model through `hook_stop`, `hook_tload`,
+`hook_tload_coarse`, `hook_tload_fine` and `hook_mem_test` in
+`tb_sys_dut.svh`, read from the system top's hook wiring: once a companion
+drives a hook, the model follows the design's request and checks the core's
+response on every cycle; the group checks the request itself against its own
+reference (for example the time sync's load value and cycle).
+
+### Build time
+
+`tb_sys_jtag`, the former JTAG system bench, took about 8 minutes to build
+(15 minutes on a loaded 8-core machine: 292 s of Verilator's own run, the rest
+the C++ compile). `--stats` put 279 s of the 292 s in one pass, `gate`; a
+bisection of the bench (its main process removed: front end 6 s) showed the
+cost growing faster than linearly with the size of its one main process.
+Verilator inlines a task at every call site, so that process held a copy of
+the JTAG adapter's scan tasks (`tests/unit/tb_jtag_driver.sv`) for each of the
+hundreds of scans it made, and the gate pass's work on one process grows
+with the square of its size. `tb_sys` makes every scan in one server process
+(`tb_sys_jtag_host.svh`; a scenario posts a request and waits), so each
+adapter task has one call site, and its SPI host is a class, whose methods
+are not inlined. The adapter's tasks could not be kept out of line with
+`no_inline_task`, as they use the adapter's own variables. With all the
+scenarios of both former system benches and more, `tb_sys` takes 143 s to
+build with `-j 2` on the same loaded machine: Verilator 12.8 s, of it gate
+2.6 s, the rest the C++ compile.
+

@@ -132,21 +132,22 @@ while running (the host controller cannot produce them), flush and issue in
 the same cycle, a FIFO rewind or clear in the same cycle as a take or a
 commit, and parameters other than the defaults.
 
-## Companion block and system-top benches
+## Companion block benches
 
 Written from the drain engine and JTAG pages (`doc/drain.rst`,
-`doc/jtag.rst`) and the system-top page, never from the RTL.
+`doc/jtag.rst`), never from the RTL. The system top `elver_sys_top` has its
+own bench, `tb_sys` in `tests/tb/` (`tests/tb/README.md`), one build with a
+scenario per run; the runner reports each scenario as `tb_sys:NAME` after
+the unit benches.
 
 | bench | design | checked |
 |---|---|---|
 | `tb_capr_switch` | `elver_capr_switch` | both readers' views and the FIFO-side handshakes every cycle against a reference of the owner-switch rule (specification, section 8), 300,000 random cycles with resets |
 | `tb_drain` | `elver_drain_top` | a cycle reference of collection, transactions, the AHB master, registers and interrupts, every output every cycle; a capture FIFO model, an AHB slave memory with 0 to 4 wait states, RETRY, SPLIT and ERROR, an arbiter with grant delay and removal, an APB driver; every word in memory for order, sequence number, gaps and duplicates; directed tests of the page's timing diagrams, ring full, flushes, FIFO clears, reset in a burst, an ERR_CLR in an ERROR's end cycle and EN = 0 in a flush's completion cycle; `+rate_only` gives the throughput figures of `make drain-rate` |
-| `tb_sys_drain` | `elver_sys_top` | programs over SPI; every sequencer pin and every record against the C model; owner switch while the host streams, ERROR with recovery, ABORT, CLEAR_FIFO, full ring |
 | `tb_jtag` | `elver_jtag_top` (two IDCODE values) | an adapter model with random TCK phase and duty at and above the page's minimums, TRST_N and reset in mid-scan, against a cycle reference of the TAP: TDO, TDO_OE, TAP state and every command-port event every cycle; all 32 TAP transitions and every frame end kind required |
 | `tb_jtag_arb` | `elver_cmd_arb` | the core port and each front end's byte every cycle against a reference of the arbiter rules, 600,000 cycles of random and aimed frames |
-| `tb_sys_jtag` | `elver_sys_top` | every host command over JTAG: the bench's JTAG, SPI and arbiter references predict the command-port events, the C model's command-port entry steps on them, every sequencer pin is compared with the model and every TDO and MISO byte with its bytes; collisions, same-cycle starts, TRST_N mid-frame; prints the figures of `make jtag-latency` |
 
 The protocol checkers of the AHB master and APB slave
 (`rtl/checkers/drain_checkers.f`) and of the TAP and command-port handshake
-(`rtl/checkers/jtag_checkers.f`) are bound in these benches.
+(`rtl/checkers/jtag_checkers.f`) are bound in these benches and in `tb_sys`.
 
