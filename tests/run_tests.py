@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """elver-seq test runner: builds the top-level bench at the default parameters
 and at two other parameter sets, then runs the model self-test, the unit
-benches, the directed cases, the latency figures and the random cases."""
+benches, every scenario of the system-top bench (tb_sys:NAME), the directed
+cases, the latency figures and the random cases."""
 
 import argparse
 import concurrent.futures

@@ -6,10 +6,12 @@
 `include "tb_sys_drain.svh"
 `include "tb_sys_jtag.svh"
 `include "tb_sys_xabort.svh"
+`include "tb_sys_hooks.svh"
 
 task automatic run_scenario(input string name, input bit listing, output bit found);
   found = 1'b0;
   run_drain(name, listing, found);
   run_jtag(name, listing, found);
   run_xabort(name, listing, found);
+  run_hooks(name, listing, found);
 endtask

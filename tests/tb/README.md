@@ -20,7 +20,7 @@ below). Both use the bench package `tb_bench_pkg`.
 | `tb_sys_jtag_host.svh` | JTAG scans and CMD frames through the adapter model (one server process), host commands over JTAG |
 | `tb_sys_apb.svh` | AHB slave memory and arbiter model, APB driver over the 16-bit system address map |
 | `tb_sys_scenarios.svh` | the list of scenario groups |
-| `tb_sys_drain.svh`, `tb_sys_jtag.svh`, `tb_sys_xabort.svh` | the scenario groups |
+| `tb_sys_drain.svh`, `tb_sys_jtag.svh`, `tb_sys_xabort.svh`, `tb_sys_hooks.svh` | the scenario groups |
 
 ## Running
 
@@ -171,6 +171,7 @@ Checked on every cycle, whatever the scenario:
 |---|---|---|
 | drain (`tb_sys_drain.svh`) | `drain_b2b`, `drain_owner`, `drain_error`, `drain_abort`, `drain_clear_fifo`, `drain_full_ring` | programs over SPI (`SPI_GRID`); the drain engine writes the records to the AHB memory model; every model record appears once, in the ring (VALID, next sequence number) or in the host stream; owner switch while the host streams, ERROR with recovery, ABORT, CLEAR_FIFO, a full ring |
 | JTAG (`tb_sys_jtag.svh`) | `jtag_basic`, `jtag_busy_abort`, `jtag_stream_rate`, `jtag_collisions`, `jtag_random` | every host command over JTAG; BUSY, ABORT in a DAC frame, flags, the STATUS instruction, TRST_N and Exit1-DR mid-frame; the streaming rate; collisions either way, same-cycle starts, an end and a start in one cycle; 2,000 random frames with SPI frames at random offsets. `jtag_basic`, `jtag_busy_abort` and `jtag_stream_rate` print the `MEASURE jtag_*` figures of the JTAG page, section 10 (`make jtag-latency`) |
+| core hooks (`tb_sys_hooks.svh`) | `hooks_ext_stop`, `hooks_tload`, `hooks_mem_test` | the hooks of the sequencer specification, section 17, forced on the system top's hook wiring where a companion will drive them (tied off there today), the model following the same requests: stop pulses at random points of a program using every instruction kind and near the byte cycle of an SPI ABORT, a request held across a RUN and one while stopped; 300 time loads onto, before and past WAIT_TIME targets, in the cycle of every host LOAD_TIME (lost) and on prescaler wraps; memory test of either memory while stopped, with WRITE_WORD, READ_WORD, READ_STATUS and a STREAM frame during it and a RUN whose byte cycle falls zero to four cycles after the rise of its last bit around the test's end. Each requires its cases to have happened (stops and ABORTs, lost loads and LATE waits, refused and accepted RUNs) |
 | cross-transport ABORT (`tb_sys_xabort.svh`) | `xabort_jtag_in_spi`, `xabort_spi_in_jtag` | a running program; an SPI STREAM frame owns the port and a JTAG frame starts (or the reverse): with ABORT in its byte 1 nothing stops; with ABORT as its command byte the program stops on the edge after that byte cycle, state STOPPED, COLLISION set, the refused frame reads 0xFF; a refused ABORT while stopped changes nothing; RUN from STOPPED |
 
 ### Adding a scenario group
@@ -211,7 +212,7 @@ with the square of its size. `tb_sys` makes every scan in one server process
 adapter task has one call site, and its SPI host is a class, whose methods
 are not inlined. The adapter's tasks could not be kept out of line with
 `no_inline_task`, as they use the adapter's own variables. With all the
-scenarios of both former system benches and more, `tb_sys` takes 143 s to
-build with `-j 2` on the same loaded machine: Verilator 12.8 s, of it gate
-2.6 s, the rest the C++ compile.
+scenarios of both former system benches and more, `tb_sys` takes 92 to
+143 s to build with `-j 2` on the same loaded machine: Verilator's own run
+3.5 to 12.8 s (gate 2.6 s), the rest the C++ compile.
 
