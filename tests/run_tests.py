@@ -211,10 +211,11 @@ def build_sys(obj_dir, extra=None, jobs=2):
     return None, exe
 
 
-def sys_scenarios(exe):
-    """The scenario names the bench lists (+scenario=list)."""
-    proc = subprocess.run([exe, "+scenario=list"], capture_output=True, text=True, check=False,
-                          timeout=60)
+def sys_scenarios(exe, extra=None):
+    """The scenario names the bench lists (+scenario=list); extra: more
+    plusargs (a coverage build's data file)."""
+    proc = subprocess.run([exe, "+scenario=list"] + (extra or []), capture_output=True, text=True,
+                          check=False, timeout=60)
     return re.findall(r"^SCENARIO (\S+)$", proc.stdout, re.M)
 
 

@@ -133,7 +133,9 @@ def run_all(exes, jobs, per_seed):
     jobs_list = []
     for name, (exe, _) in exes.items():
         if name == runner.SYS_NAME:
-            scenarios = runner.sys_scenarios(exe)
+            # The listing run writes its (empty) coverage data out of the way.
+            scenarios = runner.sys_scenarios(
+                exe, ["+verilator+coverage+file+" + os.path.join(dats, "list_%s.dat" % name)])
             if not scenarios:
                 fail("%s: the bench lists no scenario" % name)
             for scenario in scenarios:

@@ -15,8 +15,7 @@ below). Both use the bench package `tb_bench_pkg`.
 | `tb_adc.sv` | behavioral ADC: eight channels, four housekeeping inputs behind HK_SEL, one shared bus |
 | `tb_dac.sv` | behavioral DAC: deserializes SYNC frames |
 | `tb.f` | file list of `tb_top` |
-| `tb_sys.sv`, `tb_sys.f` | the system-top bench and its file list |
-| `tb_sys_dut.svh` | every pin of `elver_sys_top`, its one instance, and the core hook signals the model takes |
+| `tb_sys.sv`, `tb_sys.f` | the system-top bench and its file list; in `tb_sys.sv`, section "design under test", every pin of `elver_sys_top`, its one instance and the core hook signals the model takes |
 | `tb_sys_jtag_host.svh` | JTAG scans and CMD frames through the adapter model (one server process), host commands over JTAG |
 | `tb_sys_apb.svh` | AHB slave memory and arbiter model, APB driver over the 16-bit system address map |
 | `tb_sys_scenarios.svh` | the list of scenario groups |
@@ -187,12 +186,13 @@ scenarios in three steps:
    host), the JTAG commands, `apb_read` / `apb_write` (16-bit system
    address), `wait_cycles`, `wait_not_running`, `fail`.
 2. Two lines in `tb_sys_scenarios.svh`: its include and its call.
-3. New ports of the system top go into `tb_sys_dut.svh` only: a new input is
+3. New ports of the system top go into the "design under test" section of
+   `tb_sys.sv` only: a new input is
    tied off there (or driven by the group), a new output declared.
 
 The core hooks reach the model through `hook_stop`, `hook_tload`,
-`hook_tload_coarse`, `hook_tload_fine` and `hook_mem_test` in
-`tb_sys_dut.svh`, read from the system top's hook wiring: once a companion
+`hook_tload_coarse`, `hook_tload_fine` and `hook_mem_test` of that
+section, read from the system top's hook wiring: once a companion
 drives a hook, the model follows the design's request and checks the core's
 response on every cycle; the group checks the request itself against its own
 reference (for example the time sync's load value and cycle).
