@@ -173,6 +173,15 @@ Checked on every cycle, whatever the scenario:
 | core hooks (`tb_sys_hooks.svh`) | `hooks_ext_stop`, `hooks_tload`, `hooks_mem_test` | the hooks of the sequencer specification, section 17, forced on the system top's hook wiring where a companion will drive them (tied off there today), the model following the same requests: stop pulses at random points of a program using every instruction kind and near the byte cycle of an SPI ABORT, a request held across a RUN and one while stopped; 300 time loads onto, before and past WAIT_TIME targets, in the cycle of every host LOAD_TIME (lost) and on prescaler wraps; memory test of either memory while stopped, with WRITE_WORD, READ_WORD, READ_STATUS and a STREAM frame during it and a RUN whose byte cycle falls zero to four cycles after the rise of its last bit around the test's end. Each requires its cases to have happened (stops and ABORTs, lost loads and LATE waits, refused and accepted RUNs) |
 | cross-transport ABORT (`tb_sys_xabort.svh`) | `xabort_jtag_in_spi`, `xabort_spi_in_jtag` | a running program; an SPI STREAM frame owns the port and a JTAG frame starts (or the reverse): with ABORT in its byte 1 nothing stops; with ABORT as its command byte the program stops on the edge after that byte cycle, state STOPPED, COLLISION set, the refused frame reads 0xFF; a refused ABORT while stopped changes nothing; RUN from STOPPED |
 
+`hooks_mem_test` fails today: the host controller's bound checker
+(`elver_host_chk`, `a_host_write_whole`) expects a program write from a
+WRITE_WORD that the design refuses with BUSY during memory test, as the
+sequencer specification, sections 12 and 17, requires. With that checker
+unbound, the scenario next stops on a RUN whose byte cycle is the second
+cycle after memory test: the specification accepts it (refused only in the
+cycle after), so the unwritten word 0 must raise `error_o` on the next edge;
+the design does not.
+
 ### Adding a scenario group
 
 A companion block (HK limit monitor, time sync, memory BIST) adds its

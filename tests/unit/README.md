@@ -9,7 +9,8 @@ signal and stops the run; a cycle watchdog fails a hung bench. Stimulus comes
 from `$urandom` on a fixed seed per bench, so every run is the same.
 `tb_unit_shell.sv` (no `.f` of its own, so not a bench) holds the clock,
 completion and watchdog of the benches that run two environments side by
-side (`tb_adc_port`, `tb_dac_ser`, `tb_timebase`).
+side (`tb_adc_port`, `tb_dac_ser`, `tb_timebase`), and the watchdog of the
+system-top bench `tb_sys` (`tests/tb/`).
 
 Expected values come from references written in each bench from the
 elver-seq specification, never from the design.
