@@ -158,34 +158,25 @@ package elver_pkg;
   localparam int unsigned SUM_HOST_ERR = 0;
 
   // ------------------------------------------------------ memory test
-  // Width of the physical word behind elver_ram_1r1w: a 64-word memory is
-  // tiled from the SRAM macros (one 64x22 up to 22 bits, one 64x32 up to 32,
-  // two 64x22 up to 44), any other depth is a flop array of its own width.
-  // The behavioral array has the same width, padding bits included, so that
-  // a memory test sees one word shape in simulation and on the chip.
+  // The physical word behind elver_ram_1r1w: a 64-word memory is tiled from
+  // the SRAM macros (one 64x22 up to 22 bits, one 64x32 up to 32, two 64x22
+  // up to 44), any other depth is a flop array of its own width. The
+  // behavioral array has the same width, padding bits included, so that a
+  // memory test sees one word shape in simulation and on the chip. The
+  // wrapper derives the width from its parameters; the two widths below are
+  // the ones it gives the program and capture memories, and a mismatch is a
+  // port width error at elaboration.
   localparam int unsigned RAM_MACRO_DEPTH = 64;
   localparam int unsigned RAM_NARROW_W = 22;
   localparam int unsigned RAM_WIDE_W = 32;
-
-  function automatic int unsigned ram_tile_width(int unsigned depth, int unsigned width);
-    if (depth != RAM_MACRO_DEPTH) begin
-      return width;
-    end
-    return (width > RAM_NARROW_W && width <= RAM_WIDE_W) ? RAM_WIDE_W : RAM_NARROW_W;
-  endfunction
-
-  function automatic int unsigned ram_phys_width(int unsigned depth, int unsigned width);
-    int unsigned tile_w;
-    tile_w = ram_tile_width(depth, width);
-    return ((width + tile_w - 1) / tile_w) * tile_w;
-  endfunction
 
   // The two memories the memory test port reaches.
   localparam int unsigned MT_MEMS = 2;
   localparam int unsigned MT_MEM_PROG = 0;
   localparam int unsigned MT_MEM_CAP = 1;
   localparam int unsigned CAP_AW = $clog2(CAP_DEPTH);
-  localparam int unsigned PROG_PHYS_W = ram_phys_width(PROG_DEPTH, PROG_WIDTH);
-  localparam int unsigned CAP_PHYS_W = ram_phys_width(CAP_DEPTH, REC_W);
+  // 24 bits in one 64x32 macro; 40 bits in two 64x22 macros.
+  localparam int unsigned PROG_PHYS_W = RAM_WIDE_W;
+  localparam int unsigned CAP_PHYS_W = 2 * RAM_NARROW_W;
 
 endpackage

@@ -6,11 +6,16 @@
 module elver_ram_1r1w
   import elver_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 24,
-    parameter  int unsigned AW     = $clog2(DEPTH),
-    // Physical word width, padding bits included (package, memory test).
-    localparam int unsigned PHYS_W = ram_phys_width(DEPTH, WIDTH)
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 24,
+    parameter int unsigned AW = $clog2(DEPTH),
+    // Macro tile width of a 64-word memory: one 64x22 up to 22 bits, one
+    // 64x32 up to 32, 64x22 tiles above; a flop array is its own width.
+    localparam int unsigned TILE_W = (DEPTH != RAM_MACRO_DEPTH) ? WIDTH :
+                                     ((WIDTH > RAM_NARROW_W && WIDTH <= RAM_WIDE_W) ? RAM_WIDE_W :
+                                      RAM_NARROW_W),
+    // Physical word width, padding bits included (elver_pkg, memory test).
+    localparam int unsigned PHYS_W = ((WIDTH + TILE_W - 1) / TILE_W) * TILE_W
 ) (
     input  logic              clk_i,
     input  logic              we_i,
@@ -65,9 +70,8 @@ module elver_ram_1r1w
 `ifdef ELVER_SRAM_MACROS
     // Smallest tiling in area (LEF): one 64x22 up to 22 bits, one 64x32 up to
     // 32 bits, two 64x22 up to 44 bits (78,768 um2 against 92,004 um2 for a
-    // 64x32 beside a 64x22). The package functions give the tiling, so that
-    // the behavioral array has the same physical width.
-    localparam int unsigned TILE_W = ram_tile_width(DEPTH, WIDTH);
+    // 64x32 beside a 64x22). TILE_W and PHYS_W above give the tiling, so
+    // that the behavioral array has the same physical width.
     localparam int unsigned TILES = PHYS_W / TILE_W;
     localparam int unsigned MAX_W = 2 * RAM_NARROW_W;
 

@@ -179,6 +179,7 @@ typedef struct {
   uint8_t tload_port_last;  /* the last edge applied a time-load port load */
   uint8_t host_load_last;   /* a host LOAD_TIME acted in the cycle before the last edge */
   uint8_t mtest_last;       /* memory test in the cycle before the last edge */
+  uint8_t mtest_last2;      /* memory test one cycle earlier still */
 
   int pins;
 } model_t;
@@ -503,8 +504,8 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
           break;
         case CMD_RUN:
           /* refused while running, in the cycle after a stop edge, during
-           * memory test and in the cycle after it (sections 7, 17) */
-          if (!running && !m->stop_recent && !mem_test && !m->mtest_last)
+           * memory test and in the two cycles after it (sections 7, 17) */
+          if (!running && !m->stop_recent && !mem_test && !m->mtest_last && !m->mtest_last2)
             run_req = 1;
           else
             host_set |= FLAG_BUSY;
@@ -831,6 +832,7 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
     m->written = 0;
     m->endloop = 0;
   }
+  m->mtest_last2 = m->mtest_last;
   m->mtest_last = (uint8_t)mem_test;
   m->tload_port_last = (uint8_t)port_load;
 

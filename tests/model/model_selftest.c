@@ -1441,7 +1441,7 @@ static void test_hook_tload(void) {
 }
 
 /* Memory test (section 17): BUSY for RUN, WRITE_WORD and READ_WORD, RUN also
- * in the cycle after; the FIFO held empty with OVERFLOW and the dropped
+ * in the two cycles after; the FIFO held empty with OVERFLOW and the dropped
  * count kept; every word unwritten afterwards. */
 static void test_hook_mem_test(void) {
   static const uint32_t prog[] = {0x400000, 0xC20046, 0x500000, 0xA00000, 0x900000}; /* 70 SAMPLEs */
@@ -1489,13 +1489,21 @@ static void test_hook_mem_test(void) {
   check(!cpin(k, ELVER_PIN_RUNNING) && (g_cinfo[k][5] & 0x20) && g_cinfo[k][4] == 2,
         "mem test: RUN in the cycle after memory test refused with BUSY");
   ccmd1(0x60);
-  /* a RUN one cycle later starts, and halts at once: word 0 unwritten */
+  /* a RUN decoded in the second cycle after the test is refused too */
   k = crx_step(0);
   g_h_mtest_from = k - 100;
   g_h_mtest_to = k - 1;
   ccmd1(0x30);
+  check(!cpin(k, ELVER_PIN_RUNNING) && (g_cinfo[k][5] & 0x20) && g_cinfo[k][4] == 2,
+        "mem test: RUN in the second cycle after memory test refused with BUSY");
+  ccmd1(0x60);
+  /* a RUN one cycle later starts, and halts at once: word 0 unwritten */
+  k = crx_step(0);
+  g_h_mtest_from = k - 100;
+  g_h_mtest_to = k - 2;
+  ccmd1(0x30);
   check(g_cinfo[k][4] == 3 && !cpin(k, ELVER_PIN_RUNNING) && cpin(k, ELVER_PIN_ERROR) && (g_cinfo[k][5] & 0x20) == 0,
-        "mem test: RUN two cycles after accepted, ERROR");
+        "mem test: RUN three cycles after accepted, ERROR");
   cstatus(st);
   check(st[1] == 4 && st[2] == 0, "mem test: UNWRITTEN at PC 0 after the test");
   check_eq(cread_word(10), 0, "mem test: a word written before the test reads 0");

@@ -6,10 +6,14 @@ module elver_ram_1r1w
   import elver_pkg::*;
   import tb_mbist_fault_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 24,
-    parameter  int unsigned AW     = $clog2(DEPTH),
-    localparam int unsigned PHYS_W = ram_phys_width(DEPTH, WIDTH)
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 24,
+    parameter int unsigned AW = $clog2(DEPTH),
+    // The wrapper's tiling (sequencer specification, section 17).
+    localparam int unsigned TILE_W = (DEPTH != RAM_MACRO_DEPTH) ? WIDTH :
+                                     ((WIDTH > RAM_NARROW_W && WIDTH <= RAM_WIDE_W) ? RAM_WIDE_W :
+                                      RAM_NARROW_W),
+    localparam int unsigned PHYS_W = ((WIDTH + TILE_W - 1) / TILE_W) * TILE_W
 ) (
     input  logic              clk_i,
     input  logic              we_i,

@@ -60,9 +60,11 @@ module tb_ram_test_port;
   // ================================================== part 1: the wrapper
   // The program and capture memory shapes, and a small buffer that stays a
   // flop array of its own width.
-  localparam int unsigned PW = ram_phys_width(64, 24);
-  localparam int unsigned CW = ram_phys_width(64, 40);
-  localparam int unsigned SW = ram_phys_width(8, 40);
+  // Physical widths of the sequencer specification, section 17: 64 x 24 in
+  // one 64x32 macro, 64 x 40 in two 64x22, an 8-word buffer its own width.
+  localparam int unsigned PW = PROG_PHYS_W;
+  localparam int unsigned CW = CAP_PHYS_W;
+  localparam int unsigned SW = 40;
 
   logic w_mode;
   logic f_we;
