@@ -50,6 +50,14 @@
   logic        apb_pready;
   logic        apb_pslverr;
   logic        irq;
+  // ------------------------------------ HK monitor, time sync, memory BIST
+  logic        hk_alarm;
+  logic        hk_irq;
+  // The time-sync pulse: low unless a scenario group drives it.
+  logic        sync_pin = 1'b0;
+  logic        tsync_irq;
+  logic        tsync_desync;
+  logic        bist_irq;
 
   elver_sys_top u_dut (
       .clk_i        (clk),
@@ -99,7 +107,13 @@
       .apb_prdata_o (apb_prdata),
       .apb_pready_o (apb_pready),
       .apb_pslverr_o(apb_pslverr),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .hk_alarm_o   (hk_alarm),
+      .hk_irq_o     (hk_irq),
+      .sync_i       (sync_pin),
+      .tsync_irq_o  (tsync_irq),
+      .tsync_desync_o(tsync_desync),
+      .bist_irq_o   (bist_irq)
   );
 
   // The design's companion hooks as the model takes them (sequencer
