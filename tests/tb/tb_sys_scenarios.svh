@@ -6,10 +6,17 @@
 `include "tb_sys_drain.svh"
 `include "tb_sys_jtag.svh"
 `include "tb_sys_xabort.svh"
+`include "tb_sys_companion.svh"
+`include "tb_sys_hkmon.svh"
+`include "tb_sys_tsync.svh"
+`include "tb_sys_mbist.svh"
 
 task automatic run_scenario(input string name, input bit listing, output bit found);
   found = 1'b0;
   run_drain(name, listing, found);
   run_jtag(name, listing, found);
   run_xabort(name, listing, found);
+  run_hkmon(name, listing, found);
+  run_tsync(name, listing, found);
+  run_mbist(name, listing, found);
 endtask
