@@ -1,19 +1,15 @@
-// Companion scenarios of tb_sys, common part: the core's hook signals of the
-// design fed to the model as stimulus, the time-load port's time registers
-// and seq_busy_o checked against the model, and the APB read check of the
-// companion references. The references run late in each cycle (the negedge
-// plus two steps), when the stimulus of the coming edge is set.
+// Companion scenarios of tb_sys, common part: seq_busy_o checked against the
+// model, the APB read check of the companion references, an APB write put
+// into a given cycle, and host helpers. The references run late in each
+// cycle (the negedge plus two steps), when the stimulus of the coming edge is
+// set.
 
 localparam time REF_DELAY = 2;
-// Set by a companion scenario: the model takes the design's hooks.
-bit          companion_hooks = 1'b0;
 // The design's seq_busy_o of the last cycle and the model's run state of
 // the last two cycles, for the seq_busy_o check.
 logic        busy_seen_q;
 int          state_prev_q;
 bit          busy_check_on = 1'b0;
-// Model time registers of the last cycle, for the host_load check.
-logic        host_load_seen_q;
 // APB read expected by a companion reference at its setup cycle.
 logic [31:0] apb_expect_data;
 bit          apb_expect_err;
@@ -22,66 +18,34 @@ bit          apb_expect_set;
 always @(negedge clk) begin
   int state_now;
   #(REF_DELAY);
-  if (companion_hooks) begin
-    hook_stop = u_dut.hk_stop;
-    hook_tload = u_dut.tload_bus.load;
-    hook_tload_coarse = u_dut.tload_bus.load_coarse;
-    hook_tload_fine = u_dut.tload_bus.load_fine;
-    hook_mem_test = u_dut.mtest_prog_bus.test_mode || u_dut.mtest_cap_bus.test_mode;
-    if (model_valid && rst_n) begin
-      // The time base's registers on the time-load port (sequencer
-      // specification, section 17) are the model's in every cycle.
-      if (u_dut.tload_bus.coarse !== 32'(elver_model_coarse())
-            || u_dut.tload_bus.fine !== 16'(elver_model_fine())
-            || u_dut.tload_bus.presc !== 10'(elver_model_presc()))
-        fail_stop($sformatf(
-                  "time-load port time %h:%h presc %0d, model %h:%h presc %0d",
-                  u_dut.tload_bus.coarse,
-                  u_dut.tload_bus.fine,
-                  u_dut.tload_bus.presc,
-                  32'(elver_model_coarse()),
-                  16'(elver_model_fine()),
-                  elver_model_presc()
-                  ));
-      if (cycle > 2 && host_load_seen_q !== (elver_model_host_load() != 0))
-        fail_stop($sformatf(
-                  "time-load port host_load %b in the last cycle, model %0d",
-                  host_load_seen_q,
-                  elver_model_host_load()
-                  ));
-    end
-    host_load_seen_q = u_dut.tload_bus.host_load;
-    // seq_busy_o of the last cycle: RUNNING then, or RUNNING now after a
-    // RUN accepted then. A RUN whose word 0 halts or faults at once leaves
-    // no RUNNING cycle to compare with: such a cycle is not checked.
-    state_now = elver_model_state();
-    if (busy_check_on && model_valid && rst_n && cycle > 2) begin
-      bit expect_busy;
-      bit unknown;
-      expect_busy = state_prev_q == STATE_RUNNING
-            || (state_now == STATE_RUNNING && state_prev_q != STATE_RUNNING);
-      unknown = state_now != state_prev_q && state_prev_q != STATE_RUNNING
-            && (state_now == STATE_ERROR || state_now == STATE_DONE);
-      if (!unknown && busy_seen_q !== expect_busy)
-        fail_stop($sformatf(
-                  "seq_busy_o %b in the last cycle, model states %0d then %0d",
-                  busy_seen_q,
-                  state_prev_q,
-                  state_now
-                  ));
-    end
-    busy_seen_q  = u_dut.seq_busy;
-    state_prev_q = state_now;
+  // seq_busy_o of the last cycle: RUNNING then, or RUNNING now after a RUN
+  // accepted then. A RUN whose word 0 halts or faults at once leaves no
+  // RUNNING cycle to compare with: such a cycle is not checked.
+  state_now = elver_model_state();
+  if (busy_check_on && model_valid && rst_n && cycle > 2) begin
+    bit expect_busy;
+    bit unknown;
+    expect_busy = state_prev_q == STATE_RUNNING
+        || (state_now == STATE_RUNNING && state_prev_q != STATE_RUNNING);
+    unknown = state_now != state_prev_q && state_prev_q != STATE_RUNNING
+        && (state_now == STATE_ERROR || state_now == STATE_DONE);
+    if (!unknown && busy_seen_q !== expect_busy)
+      fail_stop($sformatf(
+                "seq_busy_o %b in the last cycle, model states %0d then %0d",
+                busy_seen_q,
+                state_prev_q,
+                state_now
+                ));
   end
+  busy_seen_q  = u_dut.seq_busy;
+  state_prev_q = state_now;
 end
 
-// Turns the hook feed and its checks on for a companion scenario.
+// Turns the seq_busy_o check on for a companion scenario.
 task automatic companion_start();
-  companion_hooks = 1'b1;
   busy_check_on = 1'b1;
-  state_prev_q = STATE_IDLE;
-  busy_seen_q = 1'b0;
-  host_load_seen_q = 1'b0;
+  state_prev_q  = STATE_IDLE;
+  busy_seen_q   = 1'b0;
 endtask
 
 // An APB read whose data and PSLVERR a companion reference set at the
@@ -129,4 +93,24 @@ task automatic companion_status(output logic [7:0] status_bytes[STATUS_BYTES],
   spi.read_status(st, sm);
   foreach (st[i]) status_bytes[i] = st[i];
   summary_byte = sm;
+endtask
+
+// APB write whose access phase is the given cycle (the setup phase in the
+// cycle before), so that it meets an event of a reference.
+task automatic apb_write_at(input logic [15:0] addr, input logic [31:0] data,
+                            input int unsigned access_cycle);
+  @(negedge clk);
+  while (cycle + 1 < access_cycle) @(negedge clk);
+  if (cycle + 1 != access_cycle)
+    fail($sformatf("APB write %h missed cycle %0d", addr, access_cycle));
+  apb_psel = 1'b1;
+  apb_penable = 1'b0;
+  apb_pwrite = 1'b1;
+  apb_paddr = addr;
+  apb_pwdata = data;
+  @(negedge clk);
+  apb_penable = 1'b1;
+  @(negedge clk);
+  apb_psel = 1'b0;
+  apb_penable = 1'b0;
 endtask

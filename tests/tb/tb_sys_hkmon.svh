@@ -463,6 +463,8 @@ task automatic scn_hkmon_limits();
     apb_write(HK_BASE + 16'(HK_ALARM), 32'hFF);
     hk_read_all();
   end
+  // The FIFO overflowed in the second pass: dropped records are watched too.
+  if (!st[3][FLAG_OVERFLOW]) fail("the FIFO never overflowed: no dropped HK record was watched");
   if (hk_samples != 3 * 48) fail($sformatf("%0d HK samples seen, 144 expected", hk_samples));
   if (hk_onsets < 10 || hk_ends < 5)
     fail($sformatf("only %0d onsets and %0d ends of a violation", hk_onsets, hk_ends));

@@ -398,23 +398,6 @@ task automatic mb_read_all();
     apb_read_expect(MB_BASE + 16'(offset), $sformatf("BIST 0x%02h", offset), rdata);
 endtask
 
-// APB write of CTRL.START whose access phase is the given cycle.
-task automatic mb_start_at(input int unsigned access_cycle);
-  @(negedge clk);
-  while (cycle + 1 < access_cycle) @(negedge clk);
-  if (cycle + 1 != access_cycle) fail("the BIST start could not be put in its cycle");
-  apb_psel = 1'b1;
-  apb_penable = 1'b0;
-  apb_pwrite = 1'b1;
-  apb_paddr = MB_BASE + 16'(MB_CTRL);
-  apb_pwdata = 32'h1;
-  @(negedge clk);
-  apb_penable = 1'b1;
-  @(negedge clk);
-  apb_psel = 1'b0;
-  apb_penable = 1'b0;
-endtask
-
 task automatic mb_wait_done(input int unsigned max_cycles);
   int unsigned guard;
   guard = 0;
@@ -475,7 +458,7 @@ task automatic scn_mbist_apb(input bit program_access);
       @(negedge u_spi.cs_n);
       repeat (8) @(posedge u_spi.sck);
       byte_rise = cycle;
-      mb_start_at(byte_rise + 3);
+      apb_write_at(MB_BASE + 16'(MB_CTRL), 32'h1, byte_rise + 3);
     end
   join
   if (mb_refused_at_run != 1) fail("the BIST start did not meet the cycle of the RUN's acceptance");

@@ -85,6 +85,9 @@ int unsigned        ts_loads;
 int unsigned        ts_lost_decision;
 int unsigned        ts_lost_load;
 int unsigned        ts_desyncs;
+// Accepted pulses that met an APB action in their decision cycle: CLEAR,
+// PRESET write, W1C of ACCEPTED, ARM or STOP.
+int unsigned        ts_same_cycle        [5];
 int unsigned        ts_load_cycle;
 int unsigned        ts_coarse_push_cycle;
 
@@ -279,6 +282,11 @@ task automatic ts_ref_cycle();
   tsr_load = 1'b0;
   if (accepted) begin
     ts_accepts++;
+    if (cmd_clear) ts_same_cycle[0]++;
+    if (write && offset == TS_PRESET) ts_same_cycle[1]++;
+    if (sticky_w1c[TS_ACCEPTED]) ts_same_cycle[2]++;
+    if (cmd_arm && !cmd_stop) ts_same_cycle[3]++;
+    if (cmd_stop) ts_same_cycle[4]++;
     if (host_load) begin
       sticky_set[TS_LOAD_LOST] = 1'b1;
       ts_lost_decision++;
@@ -372,6 +380,7 @@ task automatic ts_start();
   ts_lost_decision = 0;
   ts_lost_load = 0;
   ts_desyncs = 0;
+  foreach (ts_same_cycle[i]) ts_same_cycle[i] = 0;
   ts_ref_on = 1'b1;
 endtask
 
@@ -700,12 +709,76 @@ task automatic scn_tsync_desync();
   ts_read_all();
 endtask
 
+// APB actions in the decision cycle of an accepted pulse (time-sync page,
+// section 10): CLEAR (clear first, then the pulse), a PRESET write (the old
+// PRESET loads, PRESET_PEND set after), a W1C of ACCEPTED (the flag stays),
+// ARM in TRACKING and STOP in ARMED (the pulse is judged by the current
+// state and loads; the write sets the next state). With FILTER 1 a pulse
+// rising in cycle X is decided in cycle X + 2.
+task automatic scn_tsync_same_cycle();
+  localparam int unsigned PERIOD = 2000;
+  logic [31:0] rdata;
+  logic [11:0] offsets[5];
+  logic [31:0] values[5];
+  int unsigned reference;
+  ts_start();
+  ts_write(TS_FILTER, 32'd1);
+  ts_write(TS_PERIOD, PERIOD);
+  ts_write(TS_TOLERANCE, 32'd100);
+  ts_write(TS_CONFIG, 32'h1);
+  ts_write(TS_IRQ_EN, 32'h1F);
+  ts_write(TS_CMD, 32'h1);
+  ts_pulse(2);
+  reference = cycle - 2;
+  ts_pulse_at(reference + PERIOD, 2);
+  reference = cycle - 2;
+  offsets = '{TS_CMD, TS_PRESET, TS_STICKY, TS_CMD, TS_CMD};
+  values = '{32'h4, 32'h0000_0900, 32'h1, 32'h1, 32'h2};
+  for (int step = 0; step < 5; step++) begin
+    // After ARM the block is ARMED: the next pulse has no window.
+    fork
+      ts_pulse_at(reference + PERIOD, 2);
+      apb_write_at(TS_BASE + 16'(offsets[step]), values[step], reference + PERIOD + 2);
+    join
+    reference = reference + PERIOD;
+    wait_cycles(5);
+    ts_read_all();
+    case (step)
+      0: begin
+        apb_read_expect(TS_BASE + 16'(TS_ACCEPT_CNT), "ACCEPT_CNT", rdata);
+        if (rdata !== 32'd1) fail($sformatf("ACCEPT_CNT %0d after CLEAR with a pulse", rdata));
+      end
+      1: begin
+        apb_read_expect(TS_BASE + 16'(TS_STATUS), "STATUS", rdata);
+        if (!rdata[2]) fail("PRESET_PEND clear after a PRESET write with a pulse");
+      end
+      2: begin
+        apb_read_expect(TS_BASE + 16'(TS_STICKY), "STICKY", rdata);
+        if (!rdata[TS_ACCEPTED]) fail("ACCEPTED cleared by a W1C with a pulse");
+      end
+      3: begin
+        apb_read_expect(TS_BASE + 16'(TS_STATUS), "STATUS", rdata);
+        if (rdata[1:0] !== TS_ARMED) fail("not ARMED after ARM with a pulse");
+      end
+      default: begin
+        apb_read_expect(TS_BASE + 16'(TS_STATUS), "STATUS", rdata);
+        if (rdata[1:0] !== TS_DISARMED) fail("not DISARMED after STOP with a pulse");
+      end
+    endcase
+  end
+  foreach (ts_same_cycle[i])
+    if (ts_same_cycle[i] != 1)
+      fail($sformatf("same-cycle case %0d met %0d times, once expected", i, ts_same_cycle[i]));
+  if (ts_loads != ts_accepts) fail("an accepted pulse without a load");
+endtask
+
 task automatic run_tsync(input string name, input bit listing, inout bit found);
   if (listing) begin
     $display("SCENARIO tsync_track");
     $display("SCENARIO tsync_jumps");
     $display("SCENARIO tsync_load_lost");
     $display("SCENARIO tsync_desync");
+    $display("SCENARIO tsync_same_cycle");
     return;
   end
   if (found) return;
@@ -715,6 +788,7 @@ task automatic run_tsync(input string name, input bit listing, inout bit found);
     "tsync_jumps": scn_tsync_jumps();
     "tsync_load_lost": scn_tsync_load_lost();
     "tsync_desync": scn_tsync_desync();
+    "tsync_same_cycle": scn_tsync_same_cycle();
     default: found = 1'b0;
   endcase
 endtask
