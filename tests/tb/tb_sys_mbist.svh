@@ -570,11 +570,69 @@ task automatic scn_mbist_jtag();
     end
 endtask
 
+// RUN in the cycles after a memory test (sequencer specification, section
+// 17): refused with BUSY in the first two cycles with both test modes low,
+// accepted from the third (here it halts at once with UNWRITTEN at PC 0).
+// The RUN byte's cycle is put on each of them with the grid timing of the
+// SPI host: the byte cycle is 37 cycles after the cycle of the CS_n fall.
+task automatic scn_mbist_run_after();
+  localparam int unsigned GRID_BYTE_CYCLE = 37;
+  logic [7:0] st[STATUS_BYTES];
+  logic [7:0] sm;
+  int unsigned first_low;
+  int unsigned byte_cycle;
+  int saved_timing;
+  mb_start();
+  // Both memories, solid background only, no pause: test mode for 641
+  // cycles from the start edge.
+  apb_write(MB_BASE + 16'(MB_CFG), 32'h13);
+  saved_timing = spi.timing;
+  for (int offset = 0; offset < 3; offset++) begin
+    spi.command(CMD_CLEAR_FLAGS);
+    wait_cycles(5);
+    apb_write_at(MB_BASE + 16'(MB_CTRL), 32'h1, cycle + 4);
+    if (!mbr_busy) fail("the BIST start was not accepted");
+    first_low = mbr_start_cycle + 2 + 640;
+    $display("tb_sys:%s: RUN byte aimed at cycle %0d, test mode low from cycle %0d", scenario,
+             first_low + offset, first_low);
+    spi.timing = SPI_GRID;
+    while (cycle + 1 < first_low + offset - GRID_BYTE_CYCLE) @(negedge clk);
+    fork
+      spi.command(CMD_RUN);
+      begin
+        @(negedge u_spi.cs_n);
+        repeat (8) @(posedge u_spi.sck);
+        byte_cycle = cycle + 3;
+      end
+    join
+    spi.timing = saved_timing;
+    if (byte_cycle != first_low + offset)
+      fail($sformatf("RUN byte cycle %0d, aimed at %0d", byte_cycle, first_low + offset));
+    wait_cycles(4);
+    companion_status(st, sm);
+    if (offset < 2) begin
+      if (!st[3][FLAG_BUSY] || st[0] == 8'(STATE_ERROR))
+        fail($sformatf(
+             "RUN in cycle %0d after the memory test was not refused (state %0d)", offset + 1, st[0]
+             ));
+    end else begin
+      if (st[3][FLAG_BUSY] || st[0] !== 8'(STATE_ERROR) || st[1] !== 8'(ERR_UNWRITTEN))
+        fail($sformatf(
+             "RUN in cycle 3 after the memory test: state %0d error %0d BUSY %b",
+             st[0],
+             st[1],
+             st[3][FLAG_BUSY]
+             ));
+    end
+  end
+endtask
+
 task automatic run_mbist(input string name, input bit listing, inout bit found);
   if (listing) begin
     $display("SCENARIO mbist_apb");
     $display("SCENARIO mbist_busy_access");
     $display("SCENARIO mbist_jtag");
+    $display("SCENARIO mbist_run_after");
     return;
   end
   if (found) return;
@@ -583,6 +641,7 @@ task automatic run_mbist(input string name, input bit listing, inout bit found);
     "mbist_apb": scn_mbist_apb(1'b0);
     "mbist_busy_access": scn_mbist_apb(1'b1);
     "mbist_jtag": scn_mbist_jtag();
+    "mbist_run_after": scn_mbist_run_after();
     default: found = 1'b0;
   endcase
 endtask
