@@ -772,6 +772,52 @@ task automatic scn_tsync_same_cycle();
   if (ts_loads != ts_accepts) fail("an accepted pulse without a load");
 endtask
 
+// Falling-edge pulses with a filter of 3 (time-sync page, section 4): a
+// low glitch of two cycles is ignored, a low pulse of four loads; a level
+// held active through ARM is no pulse until it goes inactive and active
+// again.
+task automatic scn_tsync_falling();
+  logic [31:0] rdata;
+  ts_start();
+  sync_pin = 1'b1;
+  wait_cycles(4);
+  ts_write(TS_CONFIG, 32'h2);
+  ts_write(TS_FILTER, 32'd3);
+  ts_write(TS_PRESET, 32'h0000_0031);
+  ts_write(TS_CMD, 32'h1);
+  // A low glitch shorter than the filter, then a low pulse.
+  @(negedge clk);
+  sync_pin = 1'b0;
+  wait_cycles(2);
+  sync_pin = 1'b1;
+  wait_cycles(20);
+  if (ts_accepts != 0) fail("a glitch shorter than the filter was accepted");
+  @(negedge clk);
+  sync_pin = 1'b0;
+  wait_cycles(4);
+  sync_pin = 1'b1;
+  wait_cycles(20);
+  if (ts_accepts != 1 || ts_loads != 1) fail("a falling pulse of four cycles did not load");
+  // Low before the ARM and held: detected while DISARMED, ignored, and no
+  // detection at the ARM.
+  @(negedge clk);
+  sync_pin = 1'b0;
+  wait_cycles(10);
+  ts_write(TS_PRESET, 32'h0000_0032);
+  ts_write(TS_CMD, 32'h1);
+  wait_cycles(30);
+  if (ts_accepts != 1) fail("a level held active through ARM was taken as a pulse");
+  sync_pin = 1'b1;
+  wait_cycles(3);
+  sync_pin = 1'b0;
+  wait_cycles(10);
+  sync_pin = 1'b1;
+  wait_cycles(10);
+  if (ts_accepts != 2) fail("the pulse after the held level was not accepted");
+  apb_read_expect(TS_BASE + 16'(TS_STATUS), "STATUS", rdata);
+  ts_read_all();
+endtask
+
 task automatic run_tsync(input string name, input bit listing, inout bit found);
   if (listing) begin
     $display("SCENARIO tsync_track");
@@ -779,6 +825,7 @@ task automatic run_tsync(input string name, input bit listing, inout bit found);
     $display("SCENARIO tsync_load_lost");
     $display("SCENARIO tsync_desync");
     $display("SCENARIO tsync_same_cycle");
+    $display("SCENARIO tsync_falling");
     return;
   end
   if (found) return;
@@ -789,6 +836,7 @@ task automatic run_tsync(input string name, input bit listing, inout bit found);
     "tsync_load_lost": scn_tsync_load_lost();
     "tsync_desync": scn_tsync_desync();
     "tsync_same_cycle": scn_tsync_same_cycle();
+    "tsync_falling": scn_tsync_falling();
     default: found = 1'b0;
   endcase
 endtask
