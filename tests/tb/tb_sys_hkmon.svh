@@ -84,7 +84,6 @@ int unsigned        hk_ends;
 int unsigned        hk_stops;
 int unsigned        hk_samples;
 int unsigned        hk_stop_cycle;
-int unsigned        hk_push_cycle;
 
 function automatic int hk_value_of(input logic [13:0] code, input logic is_signed);
   return is_signed ? int'($signed(code)) : int'(code);
@@ -228,19 +227,7 @@ task automatic hk_ref_cycle();
   sample = exp_push != 0 && exp_pair == 0 && exp_tag >= 8 && exp_tag <= 11;
   input_index = sample ? exp_tag - 8 : 0;
   s = hk_value_of(14'(exp_payload), hkr_signed[input_index]);
-  if (sample) begin
-    if ($test$plusargs("hk_debug"))
-      $display(
-          "HKDBG cycle %0d HK%0d sample %0d active %b run %0d",
-          cycle,
-          input_index,
-          s,
-          hkr_active,
-          hkr_run[4+input_index]
-      );
-    hk_samples++;
-    hk_push_cycle = cycle;
-  end
+  if (sample) hk_samples++;
   onset = '0;
   active_next = hkr_active;
   for (int b = 0; b < HK_LIMITS; b++) begin
