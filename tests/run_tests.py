@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """elver-seq test runner: builds the top-level bench at the default parameters
 and at two other parameter sets, then runs the model self-test, the unit
-benches, the directed cases, the latency figures and the random cases."""
+benches, every scenario of the system-top bench (tb_sys:NAME), the directed
+cases, the latency figures and the random cases."""
 
 import argparse
 import concurrent.futures
@@ -210,10 +211,11 @@ def build_sys(obj_dir, extra=None, jobs=2):
     return None, exe
 
 
-def sys_scenarios(exe):
-    """The scenario names the bench lists (+scenario=list)."""
-    proc = subprocess.run([exe, "+scenario=list"], capture_output=True, text=True, check=False,
-                          timeout=60)
+def sys_scenarios(exe, extra=None):
+    """The scenario names the bench lists (+scenario=list); extra: more
+    plusargs (a coverage build's data file)."""
+    proc = subprocess.run([exe, "+scenario=list"] + (extra or []), capture_output=True, text=True,
+                          check=False, timeout=60)
     return re.findall(r"^SCENARIO (\S+)$", proc.stdout, re.M)
 
 

@@ -6,6 +6,7 @@
 `include "tb_sys_drain.svh"
 `include "tb_sys_jtag.svh"
 `include "tb_sys_xabort.svh"
+`include "tb_sys_hooks.svh"
 `include "tb_sys_companion.svh"
 `include "tb_sys_hkmon.svh"
 `include "tb_sys_tsync.svh"
@@ -16,6 +17,7 @@ task automatic run_scenario(input string name, input bit listing, output bit fou
   run_drain(name, listing, found);
   run_jtag(name, listing, found);
   run_xabort(name, listing, found);
+  run_hooks(name, listing, found);
   run_hkmon(name, listing, found);
   run_tsync(name, listing, found);
   run_mbist(name, listing, found);
