@@ -19,7 +19,7 @@ BUILD := build
 FORMAT_FILES = $(shell find $(wildcard rtl tests/tb tests/unit formal) -name '*.sv' -o -name '*.svh' | sort)
 NUM_CORES ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal synth pnr gls gls-bist clean
 
 all: lint test elab
 
@@ -49,7 +49,7 @@ lint-slang:
 	slang --top elver_mbist_top -Werror -f rtl/mbist/mbist.f \
 	  $(if $(wildcard rtl/checkers/mbist_checkers.f),-f rtl/checkers/mbist_checkers.f)
 	slang --top elver_sys_top -Werror -f rtl/sys/sys.f -f $(CHECKERS_F) -f rtl/checkers/drain_checkers.f \
-	  -f rtl/checkers/jtag_checkers.f $(foreach list,$(COMPANION_CHECKERS_F),-f $(list))
+	  -f rtl/checkers/jtag_checkers.f -f rtl/checkers/sys_checkers.f $(foreach list,$(COMPANION_CHECKERS_F),-f $(list))
 	slang --top elver_hkmon_top -Werror -f rtl/hkmon/hkmon.f \
 	  $(if $(wildcard rtl/checkers/hkmon_checkers.f),-f rtl/checkers/hkmon_checkers.f)
 
@@ -125,7 +125,10 @@ mutants:
 # working folder.
 BLOCK ?= elver_top
 FLOW_BLOCKS := $(basename $(notdir $(wildcard flow/blocks/*.mk)))
-FLOW_WORK ?= /tmp/elver_flow/$(BLOCK)
+FLOW_ROOT ?= /tmp/elver_flow
+FLOW_WORK ?= $(FLOW_ROOT)/$(BLOCK)
+# Where the system top's flow leaves its netlists, for make gls-bist.
+SYS_FLOW_RESULTS = $(FLOW_ROOT)/elver_sys_top/results/ihp-sg13g2/elver_sys/base
 FLOW_NICKNAME = $(if $(filter elver_top,$(BLOCK)),elver,$(BLOCK:_top=))
 FLOW_RESULTS = $(FLOW_WORK)/results/ihp-sg13g2/$(FLOW_NICKNAME)/base
 FLOW_MAKE = cd $(FLOW_WORK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$$FLOW_HOME/Makefile" \
@@ -171,14 +174,18 @@ pnr:
 # bench fault is not taken for a netlist fault, then on the flow's netlist in
 # Icarus with the PDK's cell and SRAM models. GLS_NETLIST is 1_2_yosys.v
 # (synthesized, left by make synth) or 6_final.v (routed, left by make pnr).
+# It then runs make gls-bist on the system top's netlist.
 GLS_NETLIST ?= 1_2_yosys.v
+# The netlist of elver_sys_top on which make gls then runs the memory BIST
+# (make gls-bist): the synthesized one unless given.
+GLS_BIST_NETLIST ?= 1_2_yosys.v
 GLS_STDCELL = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 GLS_MODELS = $(GLS_STDCELL)/sg13g2_udp.v $(GLS_STDCELL)/sg13g2_stdcell.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_64x32_c2.v $(GLS_SRAM)/RM_IHPSG13_2P_64x22_c2.v \
   $(GLS_SRAM)/RM_IHPSG13_2P_core_behavioral_ideal.v
 
-gls: BLOCK = elver_top
+gls: override BLOCK = elver_top
 gls:
 	@test -f $(FLOW_RESULTS)/$(GLS_NETLIST) \
 	  || { echo "no netlist $(FLOW_RESULTS)/$(GLS_NETLIST): run make synth or make pnr first" >&2; exit 1; }
@@ -198,6 +205,30 @@ gls:
 	  || { grep -v 'sorry: ifnone' $(BUILD)/gls/netlist_build.log | tail -20; exit 1; }
 	vvp -n $(BUILD)/gls/tb_gls.vvp +trace=$(BUILD)/gls/trace.txt | tee $(BUILD)/gls/netlist.log
 	grep -q '^PASS tb_gls' $(BUILD)/gls/netlist.log
+	$(MAKE) gls-bist GLS_NETLIST=$(GLS_BIST_NETLIST)
+
+# Gate-level memory BIST of the system top from X: tests/gls/tb_gls_bist.sv
+# runs March C- over APB on each memory and background, first on the RTL
+# (Verilator, random initial state), then on the flow's netlist of
+# elver_sys_top in Icarus with the PDK's cell and SRAM models, so that the
+# padding bits of the macros are tested too. Needs make synth
+# BLOCK=elver_sys_top (1_2_yosys.v) or make pnr BLOCK=elver_sys_top
+# (GLS_NETLIST=6_final.v).
+gls-bist:
+	@test -f $(SYS_FLOW_RESULTS)/$(GLS_NETLIST) \
+	  || { echo "no netlist $(SYS_FLOW_RESULTS)/$(GLS_NETLIST): run make synth BLOCK=elver_sys_top first" >&2; exit 1; }
+	mkdir -p $(BUILD)/gls_bist
+	verilator --binary --timing -j 2 --top-module tb_gls_bist --timescale 1ns/1ps --x-initial unique \
+	  --x-assign unique -Wno-fatal -Wno-lint -Wno-style -Mdir $(BUILD)/gls_bist/rtl -o tb_gls_bist \
+	  $$(cat rtl/sys/sys.f) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/rtl_build.log 2>&1 \
+	  || { tail -20 $(BUILD)/gls_bist/rtl_build.log; exit 1; }
+	$(BUILD)/gls_bist/rtl/tb_gls_bist +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/gls_bist/rtl.log
+	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/rtl.log
+	iverilog -g2012 -gno-specify -s tb_gls_bist -o $(BUILD)/gls_bist/tb.vvp $(GLS_MODELS) \
+	  $(SYS_FLOW_RESULTS)/$(GLS_NETLIST) tests/gls/tb_gls_bist.sv > $(BUILD)/gls_bist/netlist_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(BUILD)/gls_bist/netlist_build.log | tail -20; exit 1; }
+	vvp -n $(BUILD)/gls_bist/tb.vvp | tee $(BUILD)/gls_bist/netlist.log
+	grep -q '^PASS tb_gls_bist' $(BUILD)/gls_bist/netlist.log
 
 # Drain engine throughput (drain engine specification, section 9): sustained
 # records per second with back-to-back SAMPLE records at 0 and 4 wait states,
@@ -219,4 +250,4 @@ drain-rate:
 clean:
 	rm -rf $(BUILD)/elab $(BUILD)/formal $(BUILD)/synth $(BUILD)/test $(BUILD)/pnr $(BUILD)/gls \
 	  $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/drain_ver
-	rm -rf $(foreach block,$(FLOW_BLOCKS),/tmp/elver_flow/$(block))
+	rm -rf $(foreach block,$(FLOW_BLOCKS),$(FLOW_ROOT)/$(block))

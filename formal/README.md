@@ -1,6 +1,6 @@
 # Formal proofs
 
-Five SymbiYosys proofs of the key control properties of the specification,
+Six SymbiYosys proofs of the key control properties of the specification,
 each by k-induction (`mode prove`) with a cover run (`mode cover`) that shows
 its antecedents are reachable from reset, so that no proof passes vacuously.
 Each harness module instantiates the units under proof, leaves every other
@@ -39,6 +39,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
 | time sync driving the time base | `elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv` | `smtbmc yices`, depth 6; cover depth 16 | PASS | PASS |
+| memory BIST test ports | `elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 68 to 72 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -285,6 +286,53 @@ Fault checks, each on its own copy of the RTL:
 | the glitch filter one cycle short (`filter_len - 2`; at FILTER 1 the target wraps to the count's limit) | UNKNOWN, `a_request_one_cycle` | none fired before the bench's end | `tb_tsync`: `tload_load_o`, `irq_o` |
 | the time base lets the port's load win over a host load on the same edge (and then neither acts) | FAIL, `a_one_source` | `a_tb_one_source`, `a_tb_load_restarts_presc` (`tb_tsync`, run on past the first error); `tb_timebase` stops first at its own compare | `tb_timebase`: prescaler; `tb_tsync`: the time base |
 
+## Memory BIST test ports (`elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv`)
+
+The harness holds `elver_mbist_top` (controller and APB registers). Every
+input is free after the reset cycle: the APB slave port (any order of PSEL,
+PENABLE, address and data, legal or not), the JTAG start, the sequencer's
+running input and the read data of both memories, so the proof holds for
+any configuration, any start sequence and any memory contents or faults.
+
+| assertion | property |
+|---|---|
+| `a_prog_quiet_idle`, `a_cap_quiet_idle` | with a memory's `test_mode` low, its write enable, write address, write data and read address are 0: the controller drives no memory port outside test mode (memory BIST page, section 2; sequencer specification, section 17) |
+| `a_prog_no_same_edge`, `a_cap_no_same_edge` | in test mode a write cycle never reads the address it writes (sequencer specification, section 15: the macros leave that read undefined) |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove (k-induction), depth 8 |
+| result | PASS, successful proof by k-induction; no strengthening needed |
+| cover run (`btor btormc`) | both memories in test mode, a test write, a read of element M1 at address 1 (after the 64 writes of M0: step 68 at the earliest, hence `skip 68`), test mode left again after a test: PASS |
+| assumptions | none: every input is free |
+
+Concurrent SVA counterparts in `elver_mbist_chk` (bound into
+`elver_mbist_top` by `rtl/checkers/mbist_binds.sv`): `a_prog_quiet_idle`,
+`a_cap_quiet_idle`, `a_prog_no_same_edge`, `a_cap_no_same_edge`; the same
+checker also holds the operation encoding of the page's section 6
+(`a_prog_write_raddr`, `a_cap_write_raddr`, `a_prog_read_quiet`,
+`a_cap_read_quiet`), the lockstep of the two memories (`a_lockstep`), test
+mode entered only on the edge after an accepted start (`a_test_mode_on_start`:
+never while the sequencer runs), reset ending a test (`a_reset_ends_test`)
+and test mode from a flop (`a_test_mode_flop`: its value one step after the
+falling edge equals its value one step after the rising edge, so a
+combinational path from an input that moves at the falling edge shows; an
+input moving at another time would not). The APB protocol is
+`elver_apb_slave_chk`, bound into `elver_mbist_top` as `u_apb_slave_chk`.
+`tb_mbist` runs all of them.
+
+Fault checks (deliberate test bugs, each a one-line change to a copy of
+`rtl/mbist/elver_mbist_ctrl.sv` under `build/`, never to the product; the
+proof and `tb_mbist` with the checkers bound, run on past the first error):
+
+| fault (old text -> new text) | proof | `tb_mbist` and checkers |
+|---|---|---|
+| write cycles read the written address: `(issue_write ? ~issue_pos.addr : issue_pos.addr)` -> `(issue_write ? issue_pos.addr : issue_pos.addr)` | FAIL (base case), `a_prog_no_same_edge`, `a_cap_no_same_edge` | `a_prog_no_same_edge`, `a_prog_write_raddr`; bench: `prog_raddr` in cycle 214 |
+| M4 runs up: `return (elem == ELEM_M3) \|\| (elem == ELEM_M4);` -> `return (elem == ELEM_M3);` | PASS (not a port-quiet or conflict property) | bench: `prog_raddr` and `prog_waddr` at the start of M4 (cycle 662) |
+| the idle program port drives an address: `prog_waddr_q <= '0;` (the not-in-test branch) -> `prog_waddr_q <= issue_pos.addr;` | FAIL (base case and induction), `a_prog_quiet_idle` | `a_prog_quiet_idle`; bench: `prog_idle_port` |
+| both memories failing in one compare record the capture memory: `first_mem_q <= !prog_fail;` -> `first_mem_q <= cap_fail;` | PASS (not a port property) | bench: `bist_result` (FIRST_FAIL.MEM) after the shared stuck-at fault |
+| test mode combinational from the start: `assign mt_prog.test_mode = prog_test_mode_q;` -> `assign mt_prog.test_mode = prog_test_mode_q \|\| accept;` | PASS (the port-quiet properties hold: the port values stay flops) | `a_test_mode_flop`, then `a_test_mode_on_start`; the bench's own compare (at the falling edge, before its inputs propagate) does not see it |
+
 ## RAM read conflicts
 
 The SRAM macros behind `elver_ram_1r1w` leave a read of the address written
@@ -305,6 +353,25 @@ write drops the fetch unit's word in flight (covers `c_fifo_conflict_masked`,
 `c_fetch_conflict_dropped`, `c_conflict_read`). The FIFO's case is also
 proved (`a_head_no_conflict` above). A word read from an unwritten program
 address is replaced by zero in the fetch unit, so its data is not used either.
+
+The flag follows the port that owns the memory (specification, section 17,
+memory test port): in a cycle with `test_mode` high the test port's write
+enable and addresses, otherwise the functional ones. The same checker
+asserts that the wrapper presents exactly those to its array or macros
+(`a_ram_port_select`) and that a memory test controller never reads the
+address it writes on the same edge (`a_ram_test_no_conflict`). The FIFO
+checker takes as its clear the host's CLEAR_FIFO or a memory test of either
+memory, as the FIFO does, and asserts `flush` equal to it and the FIFO empty
+after it (`a_fifo_flush`, `a_fifo_clear_empties`). `elver_seq_busy_chk`
+(bound into `elver_core`) asserts `seq_busy_o` high exactly while RUNNING or
+in the cycle of an accepted RUN (`a_seq_busy`), no RUN accepted under memory
+test or in the two cycles after it (`a_mem_test_refuses_run`) and the memory
+test seen by fetch and FIFO (`a_mem_test_owners`). `elver_sys_hooks_chk`
+(bound into `elver_sys_top`, list `rtl/checkers/sys_checkers.f`) asserts that
+neither `test_mode` rises on the edge after a cycle with `seq_busy_o` high
+(`a_sys_test_mode_after_busy`, `a_sys_cap_test_mode_after_busy`) and that
+`seq_busy_o` is never high under memory test (`a_sys_no_busy_in_test`).
+These properties have no formal proof.
 
 ## Fault checks
 
@@ -362,7 +429,41 @@ Faults for the capture FIFO, fetch and host port proofs and their SVA:
 | a CS release mid-byte delivers the partial byte | FAIL, `a_byte_after_eight_bits`, `a_no_byte_after_release` | `a_spi_no_byte_after_release` (top bench, `framing`) |
 | a CS release mid-byte is also a frame end | FAIL, `a_release_at_boundary` | `a_spi_release_at_boundary` (and `elver_top_chk`'s `a_cmd_end_exclusive`; top bench, `framing`, run on past the first error) |
 
+Faults for the memory test port checks, each on its own copy of the tree,
+run on a system-top simulation outside `make test` (no bench of the suite
+drives a memory test through the core): a program that fills the FIFO, a
+BIST of the program memory alone with a RUN sent during it, BISTs of both
+memories with a RUN byte in the last test cycle and in each of the four
+cycles after it, a RUN accepted in the cycle of a BIST start, and a BIST
+start while a program runs. On the unchanged tree
+that simulation passes with every checker bound. Named with
+`+verilator+error+limit+20`:
+
+| fault (deliberate test bug) | SVA fired |
+|---|---|
+| the FIFO not cleared under memory test (clear = CLEAR_FIFO only) | `a_fifo_flush`, `a_fifo_clear_empties` |
+| `flush` follows CLEAR_FIFO only | `a_fifo_flush` |
+| the wrapper's test-mode read address taken from the functional port | `a_ram_port_select` |
+| the BIST reads the address it writes (read address not inverted on a write) | `a_ram_test_no_conflict` |
+| `seq_busy_o` without the accepted RUN | `a_seq_busy` |
+| RUN allowed in the second cycle after memory test | `a_mem_test_refuses_run` |
+| the FIFO's memory test from the capture memory's test mode alone | `a_mem_test_owners` |
+| the BIST's busy input tied to `running_o` (RUN in the start cycle) | `a_sys_test_mode_after_busy`, `a_sys_cap_test_mode_after_busy`, `a_sys_no_busy_in_test` |
+| the BIST's busy input tied low (start while running) | the same three |
+
+Faults for the APB decoder checker, on `tb_apb_dec` with the bench's own
+checks disabled (every one also fails the bench with the checker unbound):
+owner kept after completion, region PSEL not gated by PSEL, REGION_PRESENT_P
+ignored, PSLVERR from the decoder only, PRDATA or PREADY not gated by the
+owner, the decoder's PREADY one cycle late, PADDR[0] changed, owner not
+reset, PREADY never passed from a slave, every region 0..3 hit. They fired
+`a_apb_dec_response_owner`, `a_apb_dec_psel_route`, `a_apb_dec_psel_onehot`,
+`a_apb_dec_shared`, `a_apb_dec_void_completes`, `a_apb_dec_no_hang` and
+`a_apb_dec_reset_values`. `m_apb_dec_setup_then_access` fired on a bench
+master that stopped in a setup phase.
+
 New concurrent SVA not yet seen firing on a planted fault:
+`m_apb_dec_access_stable`, `m_apb_dec_access_held` (requester rules);
 `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`, `a_fifo_level_max` (the
 faults planted for them trip another assertion first, or need a reader that
 breaks the read rules, which the benches do not drive), `a_fetch_run_word0` (the restart fault trips `a_fetch_idle_word0`
