@@ -518,9 +518,10 @@ task automatic scn_mbist_apb(input bit program_access);
 endtask
 
 // Start by the JTAG MBIST instruction (default configuration: both
-// memories, three backgrounds), refused while a program runs; the result
-// over APB and then over the TAP's MBIST data register.
-task automatic scn_mbist_jtag();
+// memories, three backgrounds), refused while a program runs and while a
+// test runs; the result over APB and, with read_over_jtag, over the TAP's
+// MBIST data register.
+task automatic scn_mbist_jtag(input bit read_over_jtag);
   logic [23:0] words[$];
   logic [7:0] st[STATUS_BYTES];
   logic [7:0] sm;
@@ -559,6 +560,7 @@ task automatic scn_mbist_jtag();
   companion_run();
   companion_status(st, sm);
   if (st[0] !== 8'(STATE_DONE)) fail($sformatf("state %0d after the reload's run", st[0]));
+  if (!read_over_jtag) return;
   // The result vector over JTAG: 32 bits captured in Capture-DR.
   vector = mbr_result;
   repeat (32) bits.push_back(1'b0);
@@ -632,6 +634,7 @@ task automatic run_mbist(input string name, input bit listing, inout bit found);
     $display("SCENARIO mbist_apb");
     $display("SCENARIO mbist_busy_access");
     $display("SCENARIO mbist_jtag");
+    $display("SCENARIO mbist_jtag_result");
     $display("SCENARIO mbist_run_after");
     return;
   end
@@ -640,7 +643,8 @@ task automatic run_mbist(input string name, input bit listing, inout bit found);
   case (name)
     "mbist_apb": scn_mbist_apb(1'b0);
     "mbist_busy_access": scn_mbist_apb(1'b1);
-    "mbist_jtag": scn_mbist_jtag();
+    "mbist_jtag": scn_mbist_jtag(1'b0);
+    "mbist_jtag_result": scn_mbist_jtag(1'b1);
     "mbist_run_after": scn_mbist_run_after();
     default: found = 1'b0;
   endcase
