@@ -57,6 +57,7 @@ int unsigned        mb_refusals;
 int unsigned        mb_refused_at_run;
 int unsigned        mb_compares;
 int unsigned        mb_end_cycle;
+int unsigned        mb_ties;
 
 task automatic mb_ref_reset();
   mbr_cfg_mem = 2'b11;
@@ -337,6 +338,7 @@ task automatic mb_ref_cycle();
   end
   // Start and refusal (section 7): the JTAG request wins a tie.
   start = apb_start || jtag_start;
+  if (apb_start && jtag_start) mb_ties++;
   if (refused_clr) mbr_refused = 1'b0;
   if (start) begin
     if (mbr_busy || u_dut.seq_busy) begin
@@ -389,6 +391,7 @@ task automatic mb_start();
   mb_refusals = 0;
   mb_refused_at_run = 0;
   mb_compares = 0;
+  mb_ties = 0;
   mb_ref_on = 1'b1;
 endtask
 
@@ -629,6 +632,39 @@ task automatic scn_mbist_run_after();
   end
 endtask
 
+// An APB start in the cycle of the TAP's start (memory BIST page, section
+// 7): one request, the JTAG one, with the default configuration. The TAP's
+// start is in the third cycle after the first clock edge that samples the
+// TCK rise leaving Update-IR; the APB write's access phase is put there.
+task automatic scn_mbist_tie();
+  logic [31:0] rdata;
+  int unsigned rise_cycle;
+  mb_start();
+  // One background over APB: a test of the APB's configuration would be
+  // 642 cycles, the default one 1,922.
+  apb_write(MB_BASE + 16'(MB_CFG), 32'h13);
+  fork
+    jtag_ir(INSTR_MBIST);
+    begin
+      do @(posedge tck); while (j_state != ST_UPDATE_IR);
+      rise_cycle = cycle;
+      apb_write_at(MB_BASE + 16'(MB_CTRL), 32'h1, rise_cycle + 3);
+    end
+  join
+  if (mb_ties != 1) fail("the APB start did not meet the TAP's start");
+  if (mb_jtag_tests != 1 || mb_tests != 1) fail("a tie did not start one JTAG test");
+  mb_wait_done(20000);
+  if (mb_end_cycle - mbr_start_cycle != 1922)
+    fail($sformatf(
+         "the tie's test ended %0d cycles after its start, 1922 expected",
+         mb_end_cycle - mbr_start_cycle
+         ));
+  apb_read_expect(MB_BASE + 16'(MB_STATUS), "STATUS", rdata);
+  if (!rdata[16] || rdata[14:12] !== 3'b111)
+    fail("the tie's test did not run the JTAG configuration");
+  mb_read_all();
+endtask
+
 task automatic run_mbist(input string name, input bit listing, inout bit found);
   if (listing) begin
     $display("SCENARIO mbist_apb");
@@ -636,6 +672,7 @@ task automatic run_mbist(input string name, input bit listing, inout bit found);
     $display("SCENARIO mbist_jtag");
     $display("SCENARIO mbist_jtag_result");
     $display("SCENARIO mbist_run_after");
+    $display("SCENARIO mbist_tie");
     return;
   end
   if (found) return;
@@ -646,6 +683,7 @@ task automatic run_mbist(input string name, input bit listing, inout bit found);
     "mbist_jtag": scn_mbist_jtag(1'b0);
     "mbist_jtag_result": scn_mbist_jtag(1'b1);
     "mbist_run_after": scn_mbist_run_after();
+    "mbist_tie": scn_mbist_tie();
     default: found = 1'b0;
   endcase
 endtask
