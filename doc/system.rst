@@ -11,29 +11,41 @@ elver-seq system top
 
 ``elver_sys_top`` is the sequencer core with its companion blocks attached,
 with flat ports. It instantiates ``elver_core`` (the same core as
-``elver_top``, never re-wired) and attaches the front ends to its command
-port and the drain engine to its capture drain port.
+``elver_top``, never re-wired), attaches the front ends to its command port,
+the drain engine to its capture drain port and the HK limit monitor, the
+time sync and the memory BIST to its hooks (sequencer specification,
+section 17), and puts one APB address decoder in front of the four register
+slaves.
 
 ::
 
-       SPI host                                 AHB bus          APB bus
-   sck cs_n mosi | ^ miso                     (master port)    (slave port)
-   +-------------v-+--------------------------------^-------------^-------+
-   | elver_sys_top                                  |             |       |
-   |  +-----------+  +-----+  +----------------+   |             |       |
-   |  | spi_slave |=>| cmd |  |                |   |             |       |
-   |  +-----------+  | arb |=>| elver_core     |   |             |       |
-   |  +-----------+  |     |  | (sequencer     |  +v-------------v-----+ |
-   |  | jtag_tap  |=>|     |  |  units, FIFO,  |  | elver_drain_top    | |
-   |  +-----------+  +-----+  |  owner switch) |  | AHB master, APB    | |
-   |                          |          drain |=>| regs, burst buffer | |
-   |                          |  drain_req_i   |<-| drain_req_o        | |
-   |                          |  drain_owner_o |->| drain_owner_i      | |
-   |                          |  running_o     |->| seq_running_i      | |
-   |                          +-------^----+---+  +---------+----------+ |
-   |                     trig, ADC, DAC|    | running, error, | irq     |
-   +-----------------------------------+----+-----------------+---------+
-         front-end pins (as elver_top)    status pins          irq_o
+      SPI host     JTAG adapter                          APB master  AHB slave
+       |   ^         |   ^                                     |         ^
+   +---v---+---------v---+-------------------------------------v---------+---+
+   | elver_sys_top                                                       |   |
+   |  +-----------+  +---------+  cmd port  +--------------+  +--------+ |   |
+   |  | spi_slave |=>| cmd_arb |===========>|              |  | apb_   | |   |
+   |  +-----------+  |         |--abort_o-->| ext_stop_i   |  | dec    | |   |
+   |  +-----------+  |         |     OR  +->|              |  +-+-+-+-++ |   |
+   |  | jtag_tap  |=>|         |         |  |              |    | | | |  |   |
+   |  +-----+-----+  +---------+         |  | elver_core   |  0x0| | | |  |   |
+   |        |                            |  |              |     v | | |  |   |
+   |        |                            |  | drain port   |<=>drain=+=+==+   |
+   |        |                            |  |              |       | | |      |
+   |        |                            |  | push_obs     |==>hkmon<+ | |      |
+   |        |                            +--|--------------|---stop  0x1 |    |
+   |        |                               | tload        |<=>tsync<--+ |    |
+   |        |                               |              |       0x2   |    |
+   |        +--MBIST start, result------------------------------>mbist<--+    |
+   |                                        | mtest_prog,  |<=>  ^    0x3     |
+   |                                        | mtest_cap    |     |            |
+   |                                        | seq_busy_o   |-----+            |
+   |                                        +--------------+                  |
+   +--------------------------------------------------------------------------+
+
+Every companion block is its own flat-port top (``elver_drain_top``,
+``elver_hkmon_top``, ``elver_tsync_top``, ``elver_mbist_top``), instantiated
+once; the numbers are the APB regions of section 5.
 
 2. Ports
 ========
@@ -198,3 +210,44 @@ memory test         the March BIST controller (program and capture memories); th
                     BIST's ``seq_running_i`` is the core's ``seq_busy_o``, so that a
                     RUN accepted in the cycle of a BIST start refuses the start
 =================== =============================================================
+
+7. Synthesis
+============
+
+``make synth BLOCK=elver_sys_top`` (OpenROAD flow to floorplan on IHP
+SG13G2, slow corner, 20.345 ns, 20% of the period as I/O delay on every
+port, the SRAM macros of the sequencer specification, section 15):
+
+================================ ============================================
+figure                           ``make synth BLOCK=elver_sys_top``
+================================ ============================================
+cells                            28,315: 28,312 standard cells and 3 SRAM
+                                 macros
+cell area                        521,608 um2 (131,389 um2 of it macros)
+worst setup slack, slow corner   +9.389 ns
+worst path                       program RAM read data (B_DOUT) through the
+                                 fetch unit's predecode to the written flag
+                                 of the word in flight: the no-bubble fetch
+                                 path of the sequencer, 10.756 ns
+================================ ============================================
+
+Every block alone, from ``make synth BLOCK=<top>`` on the same tree:
+
+================= ======= =========== ========== ==================================
+block             cells   area (um2)  WNS (ns)   worst path
+================= ======= =========== ========== ==================================
+elver_drain_top   6,741   109,717     +10.972    AHB response to the written count
+elver_hkmon_top   7,104   92,375      +12.353    sample input to a violation counter
+elver_tsync_top   5,252   64,447      +8.942     fine time input to the load value
+elver_mbist_top   2,397   33,646      +13.373    capture read data to the test port
+elver_jtag_top    437     7,092       +14.868    instruction register to tx_load
+================= ======= =========== ========== ==================================
+
+No path needs pipelining at this clock: the worst slack of the system top is
+that of the sequencer alone (its routed figures are in the README), and
+every companion block's worst path has more than 8 ns of slack before
+placement. The system top has not been placed and routed
+(``make pnr BLOCK=elver_sys_top`` exists, with a 1120 x 860 um core for
+54% utilization, but was not run), so no routed figure is claimed for it.
+The flow synthesizes without ABC, which leaves more cells than an optimized
+mapping would (see the README).

@@ -234,8 +234,11 @@ is present (h(c) = 0 when it is absent in cycle c). With N = max(FILTER, 1):
   needs the active level to be absent for at least one cycle, so two
   detections are at least N + 1 cycles apart.
 * The filter runs in every state; a detection is used only as sections 5 to
-  8 say (DISARMED ignores it). A level already active when the block is
-  armed is not a pulse until it goes inactive and active again.
+  8 say (DISARMED ignores it). A level that has been active for N cycles or
+  more when the block is armed was detected while DISARMED and is not a
+  pulse until it goes inactive and active again; one that became active
+  fewer than N cycles before ARM completes its N cycles after it and is
+  accepted.
 * h counts up to 2^17 - 1 and stays there, above any N.
 
 Timing from ``sync_i`` to the load, N = 3, rising edge, no host load (the
@@ -526,6 +529,26 @@ default window                             49,152,000 +/- 4,096 cycles
                                            (+/- 83 us)
 desync, default                            60 coarse seconds
 ========================================== ===============================
+
+Synthesis
+---------
+
+``make synth BLOCK=elver_tsync_top`` (OpenROAD flow to floorplan on IHP SG13G2,
+slow corner, 20.345 ns clock, 20% of the period as input and output delay
+on every port; synthesized without ABC, as every block of the project):
+
+=============================== =============================================
+figure                          ``make synth BLOCK=elver_tsync_top``
+=============================== =============================================
+cells                           5,252
+cell area                       64,447 um2
+worst setup slack, slow corner  +8.942 ns
+worst path                      the time base's fine time input to the load value register (nearest second)
+=============================== =============================================
+
+No layout was run for this block alone (``make pnr BLOCK=elver_tsync_top`` is
+available but was not run); the figures are before placement, with ideal
+clocks and unbuffered resets.
 
 12. Integration
 ===============
