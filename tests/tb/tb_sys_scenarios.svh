@@ -7,6 +7,10 @@
 `include "tb_sys_jtag.svh"
 `include "tb_sys_xabort.svh"
 `include "tb_sys_hooks.svh"
+`include "tb_sys_companion.svh"
+`include "tb_sys_hkmon.svh"
+`include "tb_sys_tsync.svh"
+`include "tb_sys_mbist.svh"
 
 task automatic run_scenario(input string name, input bit listing, output bit found);
   found = 1'b0;
@@ -14,4 +18,7 @@ task automatic run_scenario(input string name, input bit listing, output bit fou
   run_jtag(name, listing, found);
   run_xabort(name, listing, found);
   run_hooks(name, listing, found);
+  run_hkmon(name, listing, found);
+  run_tsync(name, listing, found);
+  run_mbist(name, listing, found);
 endtask
