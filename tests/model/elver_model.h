@@ -88,8 +88,8 @@ int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, 
  *    port load that jumps the fine time past the target of a WAIT_TIME in X
  *    ends the wait in the cycle after the edge and sets LATE on the next.
  *  - mem_test: memory test (either memory's test_mode high). RUN,
- *    WRITE_WORD and READ_WORD are refused with BUSY, RUN also in the cycle
- *    after memory test; the FIFO is cleared on every such edge (OVERFLOW and
+ *    WRITE_WORD and READ_WORD are refused with BUSY, RUN also in the two
+ *    cycles after memory test; the FIFO is cleared on every such edge (OVERFLOW and
  *    the dropped count kept, a push discarded, a streamed take forgotten);
  *    every program word counts as unwritten afterwards. */
 void elver_model_set_hooks(int ext_stop, int tload, int tload_coarse, int tload_fine,

@@ -230,6 +230,11 @@ module tb_sys;
       .tdi            (tdi),
       .trst_n         (trst_n),
       .tx_byte        (jtag_tx_seen),
+      // The BIST's result vector is the TAP's input: the MBIST data register
+      // captures it (JTAG page, section 11); the BIST's own reference checks
+      // the vector.
+      .bist_result    (u_dut.bist_result),
+      .exp_bist_start (),
       .exp_tdo        (j_tdo),
       .exp_tdo_oe     (j_tdo_oe),
       .exp_frame_start(j_start),

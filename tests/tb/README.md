@@ -171,16 +171,15 @@ Checked on every cycle, whatever the scenario:
 | drain (`tb_sys_drain.svh`) | `drain_b2b`, `drain_owner`, `drain_error`, `drain_abort`, `drain_clear_fifo`, `drain_full_ring` | programs over SPI (`SPI_GRID`); the drain engine writes the records to the AHB memory model; every model record appears once, in the ring (VALID, next sequence number) or in the host stream; owner switch while the host streams, ERROR with recovery, ABORT, CLEAR_FIFO, a full ring |
 | JTAG (`tb_sys_jtag.svh`) | `jtag_basic`, `jtag_busy_abort`, `jtag_stream_rate`, `jtag_collisions`, `jtag_random` | every host command over JTAG; BUSY, ABORT in a DAC frame, flags, the STATUS instruction, TRST_N and Exit1-DR mid-frame; the streaming rate; collisions either way, same-cycle starts, an end and a start in one cycle; 2,000 random frames with SPI frames at random offsets. `jtag_basic`, `jtag_busy_abort` and `jtag_stream_rate` print the `MEASURE jtag_*` figures of the JTAG page, section 10 (`make jtag-latency`) |
 | core hooks (`tb_sys_hooks.svh`) | `hooks_ext_stop`, `hooks_tload`, `hooks_mem_test` | the hooks of the sequencer specification, section 17, forced on the system top's hook wiring where a companion will drive them (tied off there today), the model following the same requests: stop pulses at random points of a program using every instruction kind and near the byte cycle of an SPI ABORT, a request held across a RUN and one while stopped; 300 time loads onto, before and past WAIT_TIME targets, in the cycle of every host LOAD_TIME (lost) and on prescaler wraps; memory test of either memory while stopped, with WRITE_WORD, READ_WORD, READ_STATUS and a STREAM frame during it and a RUN whose byte cycle falls zero to four cycles after the rise of its last bit around the test's end. Each requires its cases to have happened (stops and ABORTs, lost loads and LATE waits, refused and accepted RUNs) |
+| HK limit monitor (`tb_sys_hkmon.svh`) | `hkmon_limits`, `hkmon_stop` | HK samples through a behavioral HK ADC crossing limits programmed over APB 0x1000; alarm, interrupt and stop pulse from an HK reference written from the HK monitor page, fed by the model's pushes; the safe state and STOPPED after a stop; a stop while idle |
+| time sync (`tb_sys_tsync.svh`) | `tsync_track`, `tsync_jumps`, `tsync_load_lost`, `tsync_desync`, `tsync_same_cycle`, `tsync_falling` | pulses on `sync_i` at a short period programmed over APB 0x2000; WAIT_TIME, TSTAMP and SAMPLE across loads forward (LATE) and back; a host LOAD_TIME on the load edge (LOAD_LOST); desync; the same-cycle cases of the time-sync page; falling edges and a filter; the load and the interrupt and desync pins from a time-sync reference |
+| memory BIST (`tb_sys_mbist.svh`) | `mbist_apb`, `mbist_busy_access`, `mbist_jtag`, `mbist_jtag_result`, `mbist_tie`, `mbist_run_after` | BIST over APB 0x3000 and over the JTAG MBIST instruction, results both ways; a start refused while running and in the cycle of an accepted RUN (`seq_busy_o`); RUN, WRITE_WORD and READ_WORD refused with BUSY during the test; the FIFO empty and UNWRITTEN at PC 0 afterwards; RUN in the first, second and third cycle after a test; a reload and a run; the test ports from a BIST reference |
 | cross-transport ABORT (`tb_sys_xabort.svh`) | `xabort_jtag_in_spi`, `xabort_spi_in_jtag` | a running program; an SPI STREAM frame owns the port and a JTAG frame starts (or the reverse): with ABORT in its byte 1 nothing stops; with ABORT as its command byte the program stops on the edge after that byte cycle, state STOPPED, COLLISION set, the refused frame reads 0xFF; a refused ABORT while stopped changes nothing; RUN from STOPPED |
 
-`hooks_mem_test` fails today: the host controller's bound checker
-(`elver_host_chk`, `a_host_write_whole`) expects a program write from a
-WRITE_WORD that the design refuses with BUSY during memory test, as the
-sequencer specification, sections 12 and 17, requires. With that checker
-unbound, the scenario next stops on a RUN whose byte cycle is the second
-cycle after memory test: the specification accepts it (refused only in the
-cycle after), so the unwritten word 0 must raise `error_o` on the next edge;
-the design does not.
+`hooks_mem_test` and the companion scenarios run with every bound checker,
+the host controller's included, which allows for the refusals of memory test
+(sequencer specification, sections 12 and 17); the model refuses RUN in the
+two cycles after memory test, as section 17 says.
 
 ### Adding a scenario group
 
