@@ -1,10 +1,14 @@
 // AMBA 2 AHB master protocol checker for the drain engine's master port:
 // transfer sequencing, address increments, control held in wait states,
 // locked transactions, two-cycle responses and the drain engine
-// specification's output rules (section 7). Reads the flat port only.
+// specification's output rules (section 7). Reads the flat port and the
+// start of each transaction (its last beat's address).
 module elver_ahb_master_chk (
     input logic        clk_i,
     input logic        rst_ni,
+    input logic        xfer_start,
+    input logic [31:0] xfer_start_addr,
+    input logic [ 4:0] xfer_beats,
     input logic        hbusreq,
     input logic        hlock,
     input logic        hgrant,
@@ -30,6 +34,8 @@ module elver_ahb_master_chk (
   localparam logic [3:0] PROT_DATA_PRIV = 4'b0011;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_ERROR = 2'b01;
+  localparam logic [1:0] RESP_RETRY = 2'b10;
+  localparam logic [1:0] RESP_SPLIT = 2'b11;
   // A burst never crosses a 64-byte slot, so never a 1 KB boundary.
   localparam int unsigned SLOT_LSB_W = 6;
   localparam int unsigned KB_LSB_W = 10;
@@ -69,6 +75,44 @@ module elver_ahb_master_chk (
   assign resp_first = data_q && !hready && (hresp != RESP_OKAY);
   assign resp_end_error = data_q && hready && (hresp == RESP_ERROR);
   assign resp_end_not_okay = data_q && hready && (hresp != RESP_OKAY);
+  logic resp_end_retry;
+  assign resp_end_retry = data_q && hready && ((hresp == RESP_RETRY) || (hresp == RESP_SPLIT));
+
+  // Address of our data phase, the beat a RETRY or SPLIT re-sends, and the
+  // address of the last beat of the transaction in progress.
+  logic [31:0] data_addr_q;
+  logic retry_pend_q;
+  logic [31:0] retry_addr_q;
+  logic [31:0] last_beat_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      data_addr_q <= '0;
+      retry_pend_q <= 1'b0;
+      retry_addr_q <= '0;
+      last_beat_addr_q <= '0;
+    end else begin
+      if (hready && active) begin
+        data_addr_q <= haddr;
+      end
+      if (resp_end_retry) begin
+        retry_pend_q <= 1'b1;
+        retry_addr_q <= data_addr_q;
+      end else if (active) begin
+        retry_pend_q <= 1'b0;
+      end
+      if (xfer_start) begin
+        last_beat_addr_q <= xfer_start_addr + {25'd0, xfer_beats, 2'b00} - 32'd4;
+      end
+    end
+  end
+
+  // Checks that compare with the previous cycle start one edge after the
+  // reset is released, so a reset of any length leaves no false alarm.
+  logic past_valid_q;
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= rst_ni;
+  end
 
   default clocking @(posedge clk_i);
   endclocking
@@ -152,6 +196,54 @@ module elver_ahb_master_chk (
   a_no_address_after_response :
   assert property (resp_end_not_okay |=> (htrans == TRANS_IDLE))
   else $error("address phase driven after a non-OKAY response ended");
+
+  // Nothing of the address phase and HWDATA moves on an edge with HREADY
+  // low, but HTRANS going IDLE in the second response cycle.
+  a_hold_in_wait :
+  assert property (disable iff (!rst_ni || !past_valid_q) (!hready && !resp_first) |=> ($stable(
+      htrans
+  ) && $stable(
+      haddr
+  ) && $stable(
+      hburst
+  ) && $stable(
+      hwdata
+  )))
+  else $error("HTRANS, HADDR, HBURST or HWDATA changed on an edge with HREADY low");
+
+  a_cancel_holds :
+  assert property (disable iff (!rst_ni || !past_valid_q) resp_first |=> ($stable(
+      haddr
+  ) && $stable(
+      hburst
+  ) && $stable(
+      hwdata
+  )))
+  else $error("HADDR, HBURST or HWDATA changed in the first cycle of a two-cycle response");
+
+  // A RETRY or SPLIT: a new request at once, and the beat re-sent as a
+  // NONSEQ at its address.
+  a_request_after_retry :
+  assert property (resp_end_retry |=> (hbusreq && hlock && (htrans == TRANS_IDLE)))
+  else $error("no new request after a RETRY or SPLIT");
+
+  a_retry_resent :
+  assert property ((active && retry_pend_q) |-> ((htrans == TRANS_NONSEQ) && (haddr == retry_addr_q)))
+  else $error("beat after a RETRY or SPLIT not re-sent as a NONSEQ at %h", retry_addr_q);
+
+  // HLOCK from the cycle before a NONSEQ to the transaction's last address
+  // phase, unless an ERROR ends it.
+  a_lock_before_nonseq :
+  assert property (disable iff (!rst_ni || !past_valid_q) (htrans == TRANS_NONSEQ) |-> $past(hlock))
+  else $error("NONSEQ without HLOCK in the cycle before");
+
+  a_lock_to_last :
+  assert property (disable iff (!rst_ni || !past_valid_q) $fell(
+      hlock
+  ) |-> $past(
+      (hready && active && (haddr == last_beat_addr_q)) || resp_end_error
+  ))
+  else $error("HLOCK fell before the last address phase of the transaction");
 
   a_wdata_held :
   assert property ((data_q && !hready) |=> $stable(hwdata))

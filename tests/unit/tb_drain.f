@@ -8,7 +8,5 @@ rtl/drain/elver_drain_regs.sv
 rtl/drain/elver_drain_ctrl.sv
 rtl/drain/elver_drain_ahb.sv
 rtl/drain/elver_drain_top.sv
-rtl/checkers/elver_ahb_master_chk.sv
-rtl/checkers/elver_apb_slave_chk.sv
-rtl/checkers/drain_binds.sv
+-f rtl/checkers/drain_checkers.f
 tests/unit/tb_drain.sv

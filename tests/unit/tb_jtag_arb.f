@@ -1,5 +1,4 @@
-rtl/elver_cmd_if.sv
-rtl/jtag/elver_jtag_pkg.sv
-rtl/jtag/elver_cmd_arb.sv
+-f rtl/jtag/jtag.f
+-f rtl/checkers/jtag_checkers.f
 tests/unit/tb_unit_shell.sv
 tests/unit/tb_jtag_arb.sv

@@ -1,6 +1,6 @@
 # Formal proofs
 
-Five SymbiYosys proofs of the key control properties of the specification,
+Eight SymbiYosys proofs of the key control properties of the specifications,
 each by k-induction (`mode prove`) with a cover run (`mode cover`) that shows
 its antecedents are reachable from reset, so that no proof passes vacuously.
 Each harness module instantiates the units under proof, leaves every other
@@ -24,8 +24,8 @@ exits 0 and ends with `DONE (PASS, rc=0)`: for a proof that means "successful
 proof by k-induction", for a cover run that every cover statement was
 reached. Anything else fails the target: FAIL, UNKNOWN (the induction did not
 close), ERROR, TIMEOUT (each `.sby` sets `timeout`; an outer limit of 300 s
-per file catches a hang), a missing `sby`. On the last run the whole target
-took 45 s on one core. One file by hand:
+per file catches a hang), a missing `sby`. On the last run the whole target (sixteen files)
+took 113 s wall on one core. One file by hand:
 
 ```
 sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
@@ -38,6 +38,9 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
 | host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+| drain engine AHB master | `elver_drain_ahb.sby`, `elver_drain_ahb_cover.sby`, `elver_drain_ahb_fv.sv` | `smtbmc yices`, depth 6; cover depth 24 | PASS | PASS |
+| drain engine control on the capture FIFO | `elver_drain_ctrl.sby`, `elver_drain_ctrl_cover.sby`, `elver_drain_ctrl_fv.sv` | `smtbmc yices`, depth 6; cover depth 30 | PASS | PASS |
+| command-port arbiter | `elver_cmd_arb.sby`, `elver_cmd_arb_cover.sby`, `elver_cmd_arb_fv.sv` | `smtbmc yices`, depth 4; cover depth 10 | PASS | PASS |
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
@@ -233,6 +236,112 @@ Concurrent SVA counterparts: in `elver_host_chk` (bound into
 SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
 `a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
 
+## Drain engine AHB master (`elver_drain_ahb.sby`, `elver_drain_ahb_cover.sby`, `elver_drain_ahb_fv.sv`)
+
+The harness holds `elver_drain_ahb` alone. HGRANT, HREADY and HRESP are
+free in every cycle; so are the buffer words. Transactions are started as
+the control unit starts them (drain engine specification, section 6): only
+while none is in progress, of 1 to 8 records of 8 bytes, a burst of 8 on a
+64-byte slot, singles never past the end of their slot. The one assumption
+on the slave is the AMBA 2 AHB two-cycle response: a non-OKAY response to
+our data phase ends only after a first cycle with HREADY low and the same
+HRESP, and that first cycle is followed by its second with HREADY high. The
+one-cycle non-OKAY response that breaks this rule (section 7, last rules) is
+left to `tb_drain`.
+
+| assertion | property (drain engine specification, section 7) |
+|---|---|
+| `a_hold_in_wait` | on an edge with HREADY low HTRANS, HADDR, HBURST and HWDATA keep their values, except in the first cycle of a two-cycle response |
+| `a_cancel_in_second_cycle` | in the second cycle of a RETRY, SPLIT or ERROR response HTRANS is IDLE and HADDR, HBURST, HWDATA are held |
+| `a_idle_after_response` | no address phase after an edge on which our data phase ends non-OKAY |
+| `a_request_after_retry`, `a_retry_resent` | after a RETRY or SPLIT HBUSREQ and HLOCK are high with HTRANS IDLE (a new request), and the next address phase is a NONSEQ of the retried beat's address |
+| `a_seq_follows` | a SEQ continues the last completed address phase (NONSEQ or SEQ, not SINGLE) with the same HBURST at address + 4 |
+| `a_seq_in_kb`, `a_seq_in_slot`, `a_incr16_aligned` | no SEQ on a 1 KB (nor a 64-byte) boundary, an INCR16 starts on a slot: with `a_seq_follows` no burst crosses a 1 KB boundary |
+| `a_lock_before_nonseq`, `a_locked_address`, `a_lock_to_last`, `a_lock_with_request` | HLOCK (with HBUSREQ) is high in the cycle before every NONSEQ and in every address phase, and falls only after the edge that completes the transaction's last address phase or ends an ERROR |
+| `a_owns_bus`, `a_no_busy` | an address phase only with HGRANT at the last HREADY edge; BUSY never driven |
+| `a_inv_*` | the master's state, beat counters, base address and data phase agree with the harness's bus history; invariants that make the proof inductive |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 6 |
+| result | PASS, successful proof by k-induction |
+| cover run | a first RETRY and a first SPLIT cycle, an ERROR end, a re-sent beat, a SEQ held in a wait state, a resumed INCR, a whole burst, three or more singles completed, HLOCK falling after the last beat: PASS |
+
+Concurrent SVA counterparts in `elver_ahb_master_chk` (bound into
+`elver_drain_top`): `a_hold_in_wait`, `a_control_held`, `a_wdata_held`,
+`a_cancel_on_response`, `a_cancel_holds`, `a_no_address_after_response`,
+`a_request_after_retry`, `a_retry_resent`, `a_seq_follows`, `a_seq_in_slot`,
+`a_seq_in_kb`, `a_incr16_aligned`, `a_lock_before_nonseq`,
+`a_locked_transfer`, `a_lock_to_last`, `a_lock_with_request`, `a_owns_bus`,
+`a_no_busy`. The checker reads the flat port and, for `a_lock_to_last`, the
+start address and beat count of each transaction.
+
+## Drain engine control (`elver_drain_ctrl.sby`, `elver_drain_ctrl_cover.sby`, `elver_drain_ctrl_fv.sv`)
+
+The harness holds `elver_drain_ctrl` with its burst buffer on the real
+`elver_cap_fifo` (its memory-test port tied off, `test_mode` low), the
+engine owning the FIFO. The push side is free and shaped like exec's (as in
+the capture FIFO proof); CLEAR_FIFO, CLEAR_FLAGS, EN, OWNER, FLUSH,
+ERR_CLR, IDLE_TIME, the sequencer's running flag, and the AHB master's
+completion and ERROR are free. The register block's rules are the
+assumptions (drain engine specification, sections 3 and 5): RING_BASE,
+RING_SIZE and SEQ change only while idle (EN 0, not busy), a ring write
+restarts the ring, RING_RD moves only to a valid position forward of the
+old one and not past WR; the master reports one completion or ERROR per
+transaction, only while one is in progress.
+
+| assertion | property (drain engine specification, section 6) |
+|---|---|
+| `a_commit_after_okay` | `cap_commit_o` is high exactly in the cycles e .. e+n-1 after an edge e on which a transaction of n records ends OKAY and was not voided by a FIFO clear: no commit before its transaction ends OKAY, none after an ERROR, none after a clear |
+| `a_wr_by_commit`, `a_written_by_commit` | RING_WR (index and wrap bit) and WRITTEN change only on the edge of such a completion, by its n records, wrapping at the ring's capacity 8 x RING_SIZE; or restart with the ring |
+| `a_rewind_after_error` | `cap_rewind_o` is high exactly in the cycle after an ERROR end of a transaction not voided |
+| `a_rewind_records`, `a_rewind_seq` | in that cycle the FIFO's taken records (read pointer - commit pointer) are exactly the transaction's, and SEQ is back at its first record's number |
+| `a_rewind_to_commit` | after the rewind edge the FIFO's read pointer equals its commit pointer |
+| `a_inv_*` | ring indices inside the ring, fill within the free records and the slot, the engine's held count equal to the FIFO's taken records, fill, void flag, first sequence number and commit counter equal to the harness's; invariants |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 6 |
+| result | PASS, successful proof by k-induction |
+| cover run | the eight commits of a burst, a rewind of taken records, RING_WR wrapping at the end of the ring, a voided completion, a FIFO clear during the commits: PASS |
+
+Concurrent SVA counterparts in `elver_drain_ctrl_chk` (bound into
+`elver_drain_ctrl`, its ports and the two interfaces): `a_commit_after_okay`,
+`a_wr_by_commit` (with WRITTEN), `a_rewind_after_error`, `a_rewind_records`
+(with SEQ). The FIFO pointer part of the rewind (`a_rewind_to_commit`) has no
+SVA counterpart in the drain checkers, which do not see the FIFO; in
+`tb_drain` the FIFO is the bench's model.
+
+## Command-port arbiter (`elver_cmd_arb.sby`, `elver_cmd_arb_cover.sby`, `elver_cmd_arb_fv.sv`)
+
+The harness holds `elver_cmd_arb` between two free front ends and a free
+core byte. Each front end keeps the command-port event rules of
+`elver_cmd_if` (the assumptions): a frame starts with a `tx_load` outside a
+frame; bytes, loads and one end or framing error come only inside it, never
+in its start cycle. The harness's reference follows the JTAG front end
+specification, section 9, and the system page, section 3.
+
+| assertion | property |
+|---|---|
+| `a_one_owner`, `a_owner_reg` | at most one front end owns the port; the arbiter's owner register is the reference's |
+| `a_core_start`, `a_core_load`, `a_core_byte`, `a_core_byte_value`, `a_core_end`, `a_core_error` | only the owner's events reach the core (a granted start in its own cycle), with the owner's byte |
+| `a_no_refused_byte` | no byte of a refused frame reaches the core: a refused frame never starts a command |
+| `a_core_refused` | the `refused` pulse in the cycle of each refused start (and the front ends' own) |
+| `a_spi_tx`, `a_jtag_tx` | each front end sees 0xFF while the other owns the port or its own frame is refused, else the core's byte |
+| `a_abort_only_cmd_byte`, `a_abort_refused_only` | `abort_o` is high exactly in the byte cycle of the command byte (the first complete byte) of a refused frame when it is 0x31: never for a later byte, never for a granted frame |
+| `a_inv_*` | the arbiter's refused and command-byte flags are the reference's; invariants |
+
+| | |
+|---|---|
+| engine | `smtbmc yices`, mode prove, depth 4 |
+| result | PASS, successful proof by k-induction |
+| cover run | a tie, an owner's end with the other's start in one cycle, a cross-transport ABORT from SPI and from JTAG, one after the owner's frame has ended, an ABORT byte later in a refused frame, a regrant while a refused frame goes on: PASS |
+
+Concurrent SVA counterparts in `elver_cmd_arb_chk` (bound into
+`elver_cmd_arb` from `jtag_binds.sv`): `a_arb_one_owner`, `a_arb_core_start`,
+`a_arb_owner_events`, `a_arb_byte_value`, `a_arb_refused_pulse`,
+`a_arb_refusal_bytes`, `a_arb_abort_cmd_byte`.
+
 ## RAM read conflicts
 
 The SRAM macros behind `elver_ram_1r1w` leave a read of the address written
@@ -309,6 +418,21 @@ Faults for the capture FIFO, fetch and host port proofs and their SVA:
 | no framing error on a CS release mid-byte | FAIL, `a_release_mid_byte` | `a_spi_release_mid_byte` (top bench, `framing`) |
 | a CS release mid-byte delivers the partial byte | FAIL, `a_byte_after_eight_bits`, `a_no_byte_after_release` | `a_spi_no_byte_after_release` (top bench, `framing`) |
 | a CS release mid-byte is also a frame end | FAIL, `a_release_at_boundary` | `a_spi_release_at_boundary` (and `elver_top_chk`'s `a_cmd_end_exclusive`; top bench, `framing`, run on past the first error) |
+
+Faults for the drain engine and arbiter proofs (applied to a copy of `rtl/`
+and `formal/`):
+
+| fault (deliberate test bug) | proof |
+|---|---|
+| a resumed burst gets INCR16 (`next_beat_q >= '0`) | FAIL, `a_incr16_aligned` |
+| the first response cycle does not cancel the address phase | FAIL, `a_cancel_in_second_cycle` |
+| HLOCK stays high after the last address phase | FAIL, `a_lock_with_request` |
+| RETRY re-sends from the beat after the retried one | UNKNOWN, `a_inv_retry` |
+| a voided transaction commits | UNKNOWN, `a_wr_by_commit`, `a_written_by_commit` |
+| RING_WR advanced by a voided completion | UNKNOWN, `a_wr_by_commit`, `a_written_by_commit` |
+| a rewind leaves SEQ where it is | UNKNOWN, `a_rewind_seq` |
+| `abort_o` on any byte of a refused frame | UNKNOWN, `a_abort_only_cmd_byte` |
+| JTAG granted in a tie as well | FAIL, `a_core_refused` |
 
 New concurrent SVA not yet seen firing on a planted fault:
 `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`, `a_fifo_level_max` (the
