@@ -1,13 +1,19 @@
 // Unit bench for elver_cmd_arb: two front-end stubs (SPI and JTAG) start
 // frames at random and aimed cycles, a core stub offers a new byte every
 // cycle; the core port and the byte each front end sees are compared every
-// cycle with a reference of the JTAG page, section "Command-port arbiter".
+// cycle with a reference of the JTAG page, section "Command-port arbiter",
+// and the cross-transport ABORT output with the system page, section 3;
+// directed frames check the ABORT cases against values written from them.
 module tb_jtag_arb;
   localparam longint CLK_HALF_PS = 10173;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned RUN_CYCLES = 600000;
   localparam int unsigned SEED = 2718;
   localparam logic [7:0] REFUSAL = 8'hFF;
+  // Host command ABORT (sequencer specification, section 12) and another
+  // command code, RUN.
+  localparam logic [7:0] CMD_ABORT = 8'h31;
+  localparam logic [7:0] CMD_RUN = 8'h30;
   localparam int SIDE_SPI = 0;
   localparam int SIDE_JTAG = 1;
   localparam logic [1:0] OWNER_NONE = 2'd0;
@@ -31,7 +37,6 @@ module tb_jtag_arb;
   elver_cmd_if jtag_bus ();
   elver_cmd_if core_bus ();
 
-  // The cross-transport ABORT output is not checked in this bench.
   logic cross_abort;
 
   elver_cmd_arb u_dut (
@@ -93,7 +98,8 @@ module tb_jtag_arb;
     ev_start[s] = 1'b0;
     ev_load[s] = 1'b0;
     ev_rx[s] = stub_rx_next[s];
-    ev_rx_byte[s] = 8'($urandom);
+    // ABORT often enough to meet it as a command byte and as payload.
+    ev_rx_byte[s] = ($urandom_range(3) == 0) ? CMD_ABORT : 8'($urandom);
     ev_end[s] = 1'b0;
     ev_error[s] = 1'b0;
     ev_refused[s] = $urandom_range(999) == 0;
@@ -166,6 +172,9 @@ module tb_jtag_arb;
   logic       exp_error;
   logic       exp_refused;
   logic [7:0] exp_tx_seen [2];
+  // A refused frame whose command byte (its first complete byte) is due.
+  logic       cmd_due_q   [2];
+  logic       exp_abort;
 
   always_comb begin
     grant[SIDE_SPI]   = owner_q == OWNER_NONE && ev_start[SIDE_SPI];
@@ -196,6 +205,11 @@ module tb_jtag_arb;
                              || grant[SIDE_JTAG]) ? REFUSAL : core_tx;
     exp_tx_seen[SIDE_JTAG] = (refused_q[SIDE_JTAG] || refuse[SIDE_JTAG] || owner_q == OWNER_SPI
                               || grant[SIDE_SPI]) ? REFUSAL : core_tx;
+    // Cross-transport ABORT: only the command byte of a refused frame, and
+    // only when it is ABORT, in its byte cycle.
+    exp_abort = 1'b0;
+    for (int s = 0; s < 2; s++)
+    if (cmd_due_q[s] && ev_rx[s] && ev_rx_byte[s] == CMD_ABORT) exp_abort = 1'b1;
   end
 
   // Coverage of the page's cases.
@@ -206,6 +220,10 @@ module tb_jtag_arb;
   int unsigned cov_regrant;
   int unsigned cov_granted[2];
   int unsigned cov_refused_error;
+  int unsigned cov_abort[2];
+  int unsigned cov_abort_payload;
+  int unsigned cov_abort_granted;
+  int unsigned cov_other_cmd;
   string summary;
 
   always_ff @(posedge clk) begin
@@ -213,6 +231,8 @@ module tb_jtag_arb;
       owner_q <= OWNER_NONE;
       refused_q[SIDE_SPI] <= 1'b0;
       refused_q[SIDE_JTAG] <= 1'b0;
+      cmd_due_q[SIDE_SPI] <= 1'b0;
+      cmd_due_q[SIDE_JTAG] <= 1'b0;
     end else begin
       if (grant[SIDE_SPI]) owner_q <= OWNER_SPI;
       else if (grant[SIDE_JTAG]) owner_q <= OWNER_JTAG;
@@ -221,6 +241,8 @@ module tb_jtag_arb;
       for (int s = 0; s < 2; s++) begin
         if (refuse[s]) refused_q[s] <= 1'b1;
         else if (ev_end[s] || ev_error[s]) refused_q[s] <= 1'b0;
+        if (refuse[s]) cmd_due_q[s] <= 1'b1;
+        else if (ev_rx[s] || ev_end[s] || ev_error[s]) cmd_due_q[s] <= 1'b0;
       end
     end
   end
@@ -238,6 +260,7 @@ module tb_jtag_arb;
       compare_bit("core frame_end", core_bus.frame_end, exp_end);
       compare_bit("core frame_error", core_bus.frame_error, exp_error);
       compare_bit("core refused", core_bus.refused, exp_refused);
+      compare_bit("abort_o", cross_abort, exp_abort);
       if (exp_rx && core_bus.rx_byte !== exp_rx_byte)
         fail($sformatf("core rx_byte %h, expected %h", core_bus.rx_byte, exp_rx_byte));
       if (spi_bus.tx_byte !== exp_tx_seen[SIDE_SPI])
@@ -257,8 +280,157 @@ module tb_jtag_arb;
       if ((refused_q[SIDE_SPI] && ev_error[SIDE_SPI]) || (refused_q[SIDE_JTAG]
                                                            && ev_error[SIDE_JTAG]))
         cov_refused_error++;
+      for (int s = 0; s < 2; s++) begin
+        if (cmd_due_q[s] && ev_rx[s] && ev_rx_byte[s] == CMD_ABORT) cov_abort[s]++;
+        if (cmd_due_q[s] && ev_rx[s] && ev_rx_byte[s] != CMD_ABORT) cov_other_cmd++;
+        if (refused_q[s] && !cmd_due_q[s] && ev_rx[s] && ev_rx_byte[s] == CMD_ABORT)
+          cov_abort_payload++;
+        if (owner_q == 2'(s + 1) && ev_rx[s] && ev_rx_byte[s] == CMD_ABORT) cov_abort_granted++;
+      end
     end
   end
+
+  // ------------------------------------------------ directed ABORT frames
+  // One directed cycle: the events set by the caller reach the arbiter, and
+  // abort_o must be the value that the system page, section 3, gives for the
+  // cycle (besides the reference's comparison of every output).
+  int unsigned directed_checks;
+  int unsigned directed_aborts;
+
+  task automatic quiet();
+    for (int s = 0; s < 2; s++) begin
+      ev_start[s] = 1'b0;
+      ev_load[s] = 1'b0;
+      ev_rx[s] = 1'b0;
+      ev_rx_byte[s] = 8'd0;
+      ev_end[s] = 1'b0;
+      ev_error[s] = 1'b0;
+      ev_refused[s] = 1'b0;
+    end
+  endtask
+
+  task automatic dir_cycle(input logic expect_abort, input string what);
+    core_tx = 8'($urandom);
+    drive();
+    @(negedge clk);
+    if (cross_abort !== expect_abort)
+      fail($sformatf("%s: abort_o %b, expected %b", what, cross_abort, expect_abort));
+    directed_checks++;
+    if (expect_abort) directed_aborts++;
+    @(posedge clk);
+    #1;
+    quiet();
+  endtask
+
+  task automatic dir_start(input int s);
+    ev_start[s] = 1'b1;
+    ev_load[s]  = 1'b1;
+  endtask
+
+  // A byte of side s: its eighth-bit tx_load, then its byte cycle, in which
+  // abort_o must be expect_abort.
+  task automatic dir_byte(input int s, input logic [7:0] value, input logic expect_abort,
+                          input string what);
+    ev_load[s] = 1'b1;
+    dir_cycle(1'b0, {what, ", eighth bit"});
+    ev_rx[s] = 1'b1;
+    ev_rx_byte[s] = value;
+    dir_cycle(expect_abort, what);
+  endtask
+
+  task automatic dir_end(input int s);
+    ev_end[s] = 1'b1;
+    dir_cycle(1'b0, "frame end");
+  endtask
+
+  task automatic directed_aborts_run();
+    string name[2];
+    name[SIDE_SPI]  = "SPI";
+    name[SIDE_JTAG] = "JTAG";
+    quiet();
+    rst_n = 1'b0;
+    repeat (3) dir_cycle(1'b0, "reset");
+    rst_n = 1'b1;
+    dir_cycle(1'b0, "idle");
+    for (int owner = 0; owner < 2; owner++) begin
+      int other;
+      other = 1 - owner;
+      // The owner's frame starts; the other's starts later and is refused.
+      dir_start(owner);
+      dir_cycle(1'b0, {name[owner], " frame granted"});
+      dir_cycle(1'b0, "idle");
+      dir_start(other);
+      dir_cycle(1'b0, {name[other], " frame refused"});
+      // Its command byte is ABORT: abort_o in the byte cycle.
+      dir_byte(other, CMD_ABORT, 1'b1, {name[other], " refused ABORT command byte"});
+      // The owner's own ABORT byte reaches the core, not abort_o.
+      dir_byte(owner, CMD_ABORT, 1'b0, {name[owner], " granted ABORT payload"});
+      // A later ABORT byte of the refused frame is payload.
+      dir_byte(other, CMD_ABORT, 1'b0, {name[other], " refused frame, ABORT as byte 1"});
+      dir_byte(other, CMD_ABORT, 1'b0, {name[other], " refused frame, ABORT as byte 2"});
+      dir_end(other);
+      dir_end(owner);
+      // A refused frame with another command byte, then ABORT as payload.
+      dir_start(owner);
+      dir_cycle(1'b0, {name[owner], " frame granted"});
+      dir_start(other);
+      dir_cycle(1'b0, {name[other], " frame refused"});
+      dir_byte(other, CMD_RUN, 1'b0, {name[other], " refused RUN command byte"});
+      dir_byte(other, CMD_ABORT, 1'b0, {name[other], " refused RUN frame, ABORT as byte 1"});
+      dir_end(other);
+      dir_end(owner);
+      // The refused frame goes on after the owner's has ended: its command
+      // byte still counts.
+      dir_start(owner);
+      dir_cycle(1'b0, {name[owner], " frame granted"});
+      dir_start(other);
+      dir_cycle(1'b0, {name[other], " frame refused"});
+      dir_end(owner);
+      dir_cycle(1'b0, "idle");
+      dir_byte(other, CMD_ABORT, 1'b1, {name[other], " refused ABORT after the owner's end"});
+      dir_end(other);
+      // A refused frame ending with no byte; the next frame of that front
+      // end is granted and its ABORT goes to the core.
+      dir_start(owner);
+      dir_cycle(1'b0, {name[owner], " frame granted"});
+      dir_start(other);
+      dir_cycle(1'b0, {name[other], " frame refused"});
+      dir_end(other);
+      dir_end(owner);
+      dir_start(other);
+      dir_cycle(1'b0, {name[other], " frame granted"});
+      dir_byte(other, CMD_ABORT, 1'b0, {name[other], " granted ABORT command byte"});
+      dir_end(other);
+    end
+    // Ties at frame start: SPI wins, the JTAG frame is refused.
+    dir_start(SIDE_SPI);
+    dir_start(SIDE_JTAG);
+    dir_cycle(1'b0, "tie");
+    ev_load[SIDE_SPI]  = 1'b1;
+    ev_load[SIDE_JTAG] = 1'b1;
+    dir_cycle(1'b0, "tie, eighth bits");
+    ev_rx[SIDE_SPI] = 1'b1;
+    ev_rx_byte[SIDE_SPI] = CMD_RUN;
+    ev_rx[SIDE_JTAG] = 1'b1;
+    ev_rx_byte[SIDE_JTAG] = CMD_ABORT;
+    dir_cycle(1'b1, "tie, JTAG refused ABORT with the SPI command byte");
+    dir_end(SIDE_JTAG);
+    dir_end(SIDE_SPI);
+    dir_start(SIDE_SPI);
+    dir_start(SIDE_JTAG);
+    dir_cycle(1'b0, "tie");
+    dir_byte(SIDE_SPI, CMD_ABORT, 1'b0, "tie, SPI granted ABORT command byte");
+    dir_byte(SIDE_JTAG, CMD_RUN, 1'b0, "tie, JTAG refused RUN command byte");
+    dir_end(SIDE_SPI);
+    dir_end(SIDE_JTAG);
+    dir_start(SIDE_SPI);
+    dir_start(SIDE_JTAG);
+    dir_cycle(1'b0, "tie");
+    dir_byte(SIDE_JTAG, CMD_ABORT, 1'b1, "tie, JTAG refused ABORT command byte");
+    dir_end(SIDE_JTAG);
+    dir_end(SIDE_SPI);
+    dir_cycle(1'b0, "idle");
+  endtask
 
   // ----------------------------------------------------------- main
   initial begin
@@ -273,6 +445,13 @@ module tb_jtag_arb;
     cov_granted[0] = 0;
     cov_granted[1] = 0;
     cov_refused_error = 0;
+    cov_abort[0] = 0;
+    cov_abort[1] = 0;
+    cov_abort_payload = 0;
+    cov_abort_granted = 0;
+    cov_other_cmd = 0;
+    directed_checks = 0;
+    directed_aborts = 0;
     stub_reset();
     for (int s = 0; s < 2; s++) begin
       ev_start[s] = 1'b0;
@@ -333,6 +512,29 @@ module tb_jtag_arb;
         || cov_refused_error < 20)
       fail({"coverage: ", summary});
     $display("tb_jtag_arb: %s", summary);
+    summary = $sformatf(
+        "%0d SPI and %0d JTAG refused ABORT commands, %0d ABORT payload bytes of refused frames, ",
+        cov_abort[0],
+        cov_abort[1],
+        cov_abort_payload
+    );
+    summary = {
+      summary,
+      $sformatf(
+          "%0d ABORT bytes of granted frames, %0d other refused commands",
+          cov_abort_granted,
+          cov_other_cmd
+      )
+    };
+    if (cov_abort[0] < 50 || cov_abort[1] < 50 || cov_abort_payload < 50 || cov_abort_granted < 50
+        || cov_other_cmd < 50)
+      fail({"coverage: ", summary});
+    $display("tb_jtag_arb: %s", summary);
+    directed_aborts_run();
+    if (directed_aborts != 6)
+      fail($sformatf("6 directed ABORTs expected, %0d ran", directed_aborts));
+    $display("tb_jtag_arb: %0d directed cycles checked, %0d cross-transport ABORTs",
+             directed_checks, directed_aborts);
     done = 1'b1;
   end
 
