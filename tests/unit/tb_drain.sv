@@ -17,7 +17,10 @@ module tb_drain;
   //   is high (section 7, grant loss); another master's data phase may hold
   //   HREADY low only while the address bus is not the engine's.
   // Resets last at least two cycles (the checkers compare with the cycle
-  // before an edge).
+  // before an edge). A reset in operation resets the capture FIFO model with
+  // the engine, as rst_ni resets the core in the system top; the reference
+  // restarts from the reset state of section 2 and the register reset
+  // values of section 3.
 
   // ------------------------------------------------------------ constants
   localparam int unsigned CLK_HALF_PS = 10_172;
@@ -141,6 +144,22 @@ module tb_drain;
   // ------------------------------------------------------ configuration
   // Set by the test sequence; read by the environment every cycle.
   bit cfg_rst = 1'b1;
+  // Resets in operation, aimed at a state of the reference or at random:
+  // the kind to aim at, the cycles of reset left, and the resets so far.
+  typedef enum int {
+    AIM_NONE,
+    AIM_ARB,
+    AIM_MID_BURST,
+    AIM_RESP_FIRST,
+    AIM_RESP_SECOND,
+    AIM_FLUSH,
+    AIM_RANDOM
+  } reset_aim_e;
+  reset_aim_e reset_aim = AIM_NONE;
+  int unsigned aim_random_pm = 0;
+  int unsigned aim_rst_left = 0;
+  int unsigned reset_epoch = 0;
+  longint unsigned reset_lost_records = 0;
   int cfg_src_mode = 0;  // 0 off, 1 every cfg_src_period cycles, 2 random
   int unsigned cfg_src_period = 17;
   int unsigned cfg_src_pm = 0;  // random mode: push chance per mille
@@ -941,7 +960,7 @@ module tb_drain;
     end
     psel = 1'b0;
     penable = 1'b0;
-    if (apb_q.size() > 0 && cfg_rst == 1'b0) begin
+    if (apb_q.size() > 0 && !in_reset()) begin
       apb_cur = apb_q.pop_front();
       apb_phase = 1;
       psel = 1'b1;
@@ -1029,7 +1048,7 @@ module tb_drain;
       2: want = $urandom_range(999, 0) < cfg_src_pm;
       default: want = 1'b0;
     endcase
-    if (!want || cfg_rst) return;
+    if (!want || in_reset()) return;
     if (cfg_src_left == 1) cfg_src_mode = 0;
     if (cfg_src_left > 0) cfg_src_left--;
     c_push = 1'b1;
@@ -1073,6 +1092,62 @@ module tb_drain;
     end
   endfunction
 
+  // ------------------------------------------------ resets in operation
+  function automatic bit in_reset();
+    return cfg_rst || aim_rst_left > 0;
+  endfunction
+
+  // A reset edge in operation: the FIFO's records are gone with the core's
+  // reset, and the APB transfers in flight or queued end without effect
+  // (their waiting callers see PSLVERR and the new reset epoch).
+  function automatic void reset_cut();
+    reset_lost_records += fifo_q.size();
+    if (apb_phase != 0) begin
+      apb_res_data[apb_completed] = '0;
+      apb_res_err[apb_completed]  = 1'b1;
+      apb_completed++;
+    end
+    while (apb_q.size() > 0) begin
+      void'(apb_q.pop_front());
+      apb_res_data[apb_completed] = '0;
+      apb_res_err[apb_completed]  = 1'b1;
+      apb_completed++;
+    end
+    inject_after = -1;
+    pair_second_due = 1'b0;
+  endfunction
+
+  // Starts a reset of 2 .. 5 cycles in this cycle when the reference is in
+  // the aimed state; counts the remaining cycles of a reset under way.
+  function automatic void aim_reset();
+    bit hit;
+    if (aim_rst_left > 0) begin
+      aim_rst_left--;
+      return;
+    end
+    if (cfg_rst) return;
+    case (reset_aim)
+      AIM_ARB: hit = b_state == BUS_ARB;
+      AIM_MID_BURST: hit = b_state == BUS_CTRL && t_burst && b_ap_beat >= 3 && b_ap_beat <= 12;
+      AIM_RESP_FIRST:
+      hit = slave_dp && slave_dp_resp != RESP_OKAY && !slave_dp_break
+          && slave_dp_cycles == slave_dp_wait;
+      AIM_RESP_SECOND:
+      hit = slave_dp && slave_dp_resp != RESP_OKAY && !slave_dp_break
+          && slave_dp_cycles == slave_dp_wait + 1;
+      AIM_FLUSH:
+      hit = r_flush_pend && (b_state != BUS_IDLE || r_fill > 0 || r_commits_left > 0)
+          && $urandom_range(3, 0) == 0;
+      AIM_RANDOM: hit = $urandom_range(999_999, 0) < aim_random_pm;
+      default: hit = 1'b0;
+    endcase
+    if (!hit) return;
+    saw($sformatf("reset_%s", reset_aim.name()));
+    if (reset_aim != AIM_RANDOM) reset_aim = AIM_NONE;
+    aim_rst_left = $urandom_range(5, 2);
+    reset_epoch++;
+  endfunction
+
   // ---------------------------------------------------- one cycle
   function automatic void check(string kind, logic [31:0] actual, logic [31:0] expected);
     if (actual !== expected) mismatch(kind, $sformatf("%h, expected %h", actual, expected));
@@ -1084,6 +1159,7 @@ module tb_drain;
     // The edge that starts this cycle.
     owner_before = owner_q;
     if (!p_rst) begin
+      if (fifo_q.size() > 0 || apb_phase != 0 || apb_q.size() > 0) reset_cut();
       fifo_reset();
       slave_reset();
       ref_reset();
@@ -1097,7 +1173,8 @@ module tb_drain;
     if (fifo_q.size() > fifo_max_level) fifo_max_level = fifo_q.size();
 
     // Inputs of this cycle.
-    rst_n = !cfg_rst;
+    aim_reset();
+    rst_n = !in_reset();
     // A clear in the cycle in which a transaction is due to start, when
     // asked for: fill = 8 after the eighth take, no take in this cycle.
     if (clear_on_start && r_fill == RECORDS_PER_BURST && b_state == BUS_IDLE && !r_take_exp
@@ -1106,7 +1183,7 @@ module tb_drain;
       clear_on_start = 1'b0;
       saw("clear_in_start_cycle");
     end
-    cap_flush = req_clear && !cfg_rst;
+    cap_flush = req_clear && !in_reset();
     // The APB hooks start a setup phase in this cycle: the driver must be
     // free (not in a setup phase, nothing queued).
     if (err_clr_on_error && slave_dp && slave_dp_resp == RESP_ERROR && !slave_dp_break
@@ -1288,8 +1365,12 @@ module tb_drain;
     int unsigned count, idx;
     bit wrap;
     logic [63:0] expected, actual;
+    int unsigned epoch;
+    epoch = reset_epoch;
     apb_read(REG_RING_LEVEL, level_word);
     apb_read(REG_RING_RD, rd_word);
+    // A reset in operation restarted the ring: nothing left to read.
+    if (reset_epoch != epoch || in_reset()) return;
     count = (level_word < max_records) ? level_word : max_records;
     if (count == 0) return;
     idx  = rd_word[15:0];
@@ -1323,7 +1404,7 @@ module tb_drain;
   initial begin
     forever begin
       wait_cycles(sw_period);
-      if (sw_auto && !cfg_rst) begin
+      if (sw_auto && !in_reset()) begin
         sw_busy = 1'b1;
         sw_consume(64);
         sw_busy = 1'b0;
@@ -1380,13 +1461,15 @@ module tb_drain;
                fifo_q.size(),
                sw_expect.size()
                ));
-    if (accepted_pushes != drain_commits + host_commits + fifo_q.size() + flushed_records)
+    if (accepted_pushes != drain_commits + host_commits + fifo_q.size() + flushed_records
+        + reset_lost_records)
       mismatch("drain", $sformatf(
-               "%s: %0d records accepted, %0d committed, %0d cleared",
+               "%s: %0d records accepted, %0d committed, %0d cleared, %0d lost by resets",
                phase,
                accepted_pushes,
                drain_commits + host_commits,
-               flushed_records
+               flushed_records,
+               reset_lost_records
                ));
     $display("phase %s: %0d records accepted, %0d to memory, %0d to the host, %0d cleared", phase,
              accepted_pushes, drain_commits, host_commits, flushed_records);
@@ -1555,6 +1638,7 @@ module tb_drain;
     drain_commits = 0;
     host_commits = 0;
     flushed_records = 0;
+    reset_lost_records = 0;
   endtask
 
   // CTRL.ERR_CLR written with its access phase in the second cycle of an
@@ -1752,9 +1836,118 @@ module tb_drain;
     drain_commits = 0;
     host_commits = 0;
     flushed_records = 0;
+    reset_lost_records = 0;
     ring_setup(32'h0004_0000, 8, 1'b1);
     push_records(20, 5);
     drain_all("reset in operation");
+  endtask
+
+  // Register reset values after a reset (section 3): every register read
+  // and compared with the reference, restarted at its reset state.
+  task automatic read_all_registers();
+    logic [31:0] value;
+    logic [11:0] regs[15] = '{
+        REG_CTRL,
+        REG_STATUS,
+        REG_IDLE_TIME,
+        REG_IRQ_EN,
+        REG_IRQ_THRESH,
+        REG_IRQ_STATUS,
+        REG_RING_BASE,
+        REG_RING_SIZE,
+        REG_RING_WR,
+        REG_RING_RD,
+        REG_RING_LEVEL,
+        REG_SEQ,
+        REG_WRITTEN,
+        REG_ERR_ADDR,
+        REG_FIFO_STAT
+    };
+    foreach (regs[i]) apb_read(regs[i], value);
+  endtask
+
+  // Resets in operation: during arbitration, in the middle of a burst, in
+  // the first and the second cycle of a two-cycle response, during a flush
+  // (each aimed at the reference's state) and at random cycles, with traffic
+  // and bus events running. Every check of the bench stays on across the
+  // reset: the outputs in each cycle after a reset edge are the reset values
+  // of section 2, the reference restarts at the reset state, the registers
+  // read their reset values, and the engine then drains a new ring fully.
+  task automatic test_resets(int unsigned rounds);
+    reset_aim_e aims[6] = '{
+        AIM_ARB,
+        AIM_MID_BURST,
+        AIM_RESP_FIRST,
+        AIM_RESP_SECOND,
+        AIM_FLUSH,
+        AIM_RANDOM
+    };
+    int unsigned epoch, waited;
+    fresh_start();
+    for (int round = 0; round < int'(rounds); round++) begin
+      reset_aim_e aim;
+      aim = aims[round%6];
+      quiet_bus();
+      cfg_ws_fixed = -1;
+      cfg_ws_max = $urandom_range(4, 0);
+      cfg_grant_fixed = -1;
+      cfg_grant_max = 3;
+      cfg_loss_pm = $urandom_range(1, 0) ? $urandom_range(60, 0) : 0;
+      cfg_foreign_pm = $urandom_range(200, 0);
+      cfg_park = $urandom_range(1, 0);
+      if (aim == AIM_RESP_FIRST || aim == AIM_RESP_SECOND) begin
+        cfg_retry_pm = $urandom_range(40, 5);
+        cfg_split_pm = $urandom_range(40, 5);
+        cfg_error_pm = $urandom_range(10, 2);
+      end else if (aim == AIM_RANDOM) begin
+        cfg_retry_pm = $urandom_range(30, 0);
+        cfg_split_pm = $urandom_range(30, 0);
+      end
+      ring_setup(32'h0008_0000 + 32'h400 * $urandom_range(15, 0), $urandom_range(64, 2), 1'b1);
+      apb_write(REG_IRQ_EN, 32'h7);
+      apb_write(REG_IRQ_THRESH, $urandom_range(16, 0));
+      // A flush is what sends the remainder out when a flush is aimed at.
+      apb_write(REG_IDLE_TIME, (aim == AIM_FLUSH) ? 32'd4000 : $urandom_range(300, 10));
+      cfg_src_mode = 2;
+      cfg_src_pm = $urandom_range(120, 20);
+      cfg_pair_pm = $urandom_range(150, 0);
+      cfg_src_left = 0;
+      epoch = reset_epoch;
+      aim_random_pm = (aim == AIM_RANDOM) ? 400 : 0;
+      reset_aim = aim;
+      waited = 0;
+      while (reset_epoch == epoch && waited < 40000) begin
+        wait_cycles(50);
+        waited += 50;
+        if (aim == AIM_FLUSH && !in_reset()) begin
+          if ($urandom_range(1, 0)) apb_write(REG_CTRL, CTRL_EN | CTRL_OWNER | CTRL_FLUSH);
+          else begin
+            cfg_seq_running = 1'b1;
+            wait_cycles($urandom_range(20, 2));
+            cfg_seq_running = 1'b0;
+          end
+        end
+        if (!in_reset()) sw_consume(16);
+      end
+      if (aim == AIM_RANDOM) begin
+        // Random resets go on for a while with the traffic.
+        wait_cycles(6000);
+        aim_random_pm = 0;
+      end
+      reset_aim = AIM_NONE;
+      if (reset_epoch == epoch)
+        mismatch("reset", $sformatf("round %0d: no reset reached (%s)", round, aim.name()));
+      while (in_reset()) wait_cycles(1);
+      cfg_src_mode = 0;
+      cfg_seq_running = 1'b0;
+      wait_cycles(2);
+      read_all_registers();
+      // After the reset the engine starts from scratch on a new ring.
+      quiet_bus();
+      ring_setup(32'h0009_0000, 8, 1'b1);
+      push_records($urandom_range(30, 5), $urandom_range(20, 2));
+      drain_all($sformatf("reset round %0d (%s)", round, aim.name()));
+    end
   endtask
 
   // Sustained rate with back-to-back SAMPLE records (one per 17 cycles),
@@ -1836,7 +2029,13 @@ module tb_drain;
       "pslverr_w_004",
       "pslverr_w_018",
       "pslverr_w_024",
-      "pslverr_w_038"
+      "pslverr_w_038",
+      "reset_AIM_ARB",
+      "reset_AIM_MID_BURST",
+      "reset_AIM_RESP_FIRST",
+      "reset_AIM_RESP_SECOND",
+      "reset_AIM_FLUSH",
+      "reset_AIM_RANDOM"
   };
 
   bit rate_only;
@@ -1861,6 +2060,7 @@ module tb_drain;
       test_random(40, 1);
       test_random(30, 64);
       test_reset_in_operation();
+      test_resets(36);
     end
     measure_rate(0);
     measure_rate(4);
