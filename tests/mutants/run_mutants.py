@@ -126,6 +126,21 @@ def run_test(runner, test, tag, plusargs=()):
             os.path.join(runner.ROOT, "tests", "unit", name + ".f"))
         log = os.path.join(runner.BUILD, "unit", name, "run.log")
         text = open(log, encoding="utf-8").read() if os.path.exists(log) else ""
+        exe = os.path.join(runner.BUILD, "unit", name, name)
+        if plusargs and os.path.exists(exe) and not detail.startswith(
+                ("verilator build failed", "missing")):
+            # A demo's error limit: the bench runs again, as make test runs
+            # it, with the limit added.
+            try:
+                run = subprocess.run([exe, "+verilator+rand+reset+2", "+verilator+seed+7"]
+                                     + list(plusargs), capture_output=True, text=True,
+                                     check=False, timeout=600)
+            except subprocess.TimeoutExpired:
+                return ERROR, "time-out", text
+            text = run.stdout + run.stderr
+            passed = run.returncode == 0 and re.search(r"^PASS %s\b" % re.escape(name), text,
+                                                       re.M)
+            detail = "" if passed else "exit %d" % run.returncode
         if passed:
             return PASSED, "", text
         if detail == "time-out" or detail.startswith(("verilator build failed", "missing")):

@@ -42,6 +42,10 @@ a second each.
 Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 225 s wall):
 baseline passed; 29 mutants killed, M02 waived; all nine demos fired with
 their messages; exit status 0.
+The drain engine demos were added later and run alone (`run_mutants.py
+--only D10 D11 D12 D13 --jobs 2`): baseline `tb_drain` passed, all four fired
+with their messages, exit status 0; `make mutants` as a whole was not run
+again.
 
 ## Mutants
 
@@ -67,8 +71,18 @@ its unit has one, its unit bench; the table names one test that kills it.
 ## Fault demos
 
 `demos.tsv` plants a fault for the behavioral ADC's two checks (bus
-contention, capture while nothing drives the bus) and for each concurrent
-SVA counterpart of the formal properties listed in `formal/README.md`.
+contention, capture while nothing drives the bus), for each concurrent
+SVA counterpart of the formal properties listed in `formal/README.md`
+(D03 to D09), and for four drain engine checks of `tb_drain` that had not
+been seen firing (D10 to D13). `m_setup_then_access` and `m_access_ends`
+are rules of the APB requester, which in `tb_drain` is the bench's own
+driver (no RTL drives the drain engine's PSEL and PENABLE), so D11 and D12
+are one-line faults of that driver, not of the RTL. D10's SEQ at a 1 KB
+boundary is necessarily on a 64-byte boundary too, so `a_seq_in_slot` fails
+with it; for a unit bench whose demo has an error limit above 1,
+`run_mutants.py` runs the built bench a second time with
+`+verilator+error+limit+N` (as for the top-level cases) and judges that
+run.
 
 | demo | check | fault | message printed |
 |---|---|---|---|
@@ -81,6 +95,10 @@ SVA counterpart of the formal properties listed in `formal/README.md`.
 | D07 | `a_abort_state` | ABORT ends in state DONE | fires; no pin differs |
 | D08 | `a_safe_when_stopped` | a stop leaves CAL_EN set | `pins not in the safe state while the sequencer is stopped`, after the mismatch on `dac_cal_en_o` |
 | D09 | `a_running_pin` | reset leaves the state RUNNING | fires |
+| D10 | `a_seq_in_kb` | a burst's last address phase is not detected (`addr_last` only for singles): after beat 15 the burst goes on with a SEQ to beat 0 of the slot at 0x0002_0000 | `burst crosses a 1 KB boundary`, with `a_seq_in_slot` and `a_seq_follows` on the same edge (error limit 3) |
+| D11 | `m_setup_then_access` | the bench's APB driver leaves PENABLE low in the access phase | `setup phase not followed by an access phase` |
+| D12 | `m_access_ends` | the bench's APB driver keeps PENABLE high after an access phase | `PENABLE still high after a completed access phase` |
+| D13 | APB `a_reset_values` | the register block's PREADY resets to 1 | `APB outputs not zero after reset`, in the bench's first reset |
 
 The faults of D02, D03, D04, D06 and D08 show first at the pins. The bench
 compares every pin with the model in the middle of the cycle after the edge
