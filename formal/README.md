@@ -276,6 +276,11 @@ Concurrent SVA counterparts in `elver_ahb_master_chk` (bound into
 `a_no_busy`. The checker reads the flat port and, for `a_lock_to_last`, the
 start address and beat count of each transaction.
 
+`elver_drain_ahb_mut_fv.sv` is no proof of its own: it runs this harness
+with a one-line mutant of the master in lockstep, for the equivalence proofs
+of the mutants R18 and R24 (`tests/mutants/README.md`), and `make formal`
+does not run it.
+
 ## Drain engine control (`elver_drain_ctrl.sby`, `elver_drain_ctrl_cover.sby`, `elver_drain_ctrl_fv.sv`)
 
 The harness holds `elver_drain_ctrl` with its burst buffer on the real
@@ -433,6 +438,26 @@ and `formal/`):
 | a rewind leaves SEQ where it is | UNKNOWN, `a_rewind_seq` |
 | `abort_o` on any byte of a refused frame | UNKNOWN, `a_abort_only_cmd_byte` |
 | JTAG granted in a tie as well | FAIL, `a_core_refused` |
+
+The new concurrent SVA of the drain engine, with the same kind of faults on a
+copy, in `tb_drain` run with `+no_ref` (the bench's reference off, so that
+only the bound checkers judge) and an error limit of 5:
+
+| fault (deliberate test bug) | SVA fired |
+|---|---|
+| RETRY re-sends from the beat after the retried one | `a_retry_resent` |
+| a voided transaction commits | `a_commit_after_okay` |
+| a rewind leaves SEQ where it is | `a_rewind_records` |
+| the last address phase detected one beat early | `a_burst_locked_to_end`, `a_lock_to_last` |
+| HBUSREQ low after a RETRY | `a_lock_with_request`, `a_request_after_retry`, `a_request_falls` |
+| the first response cycle does not cancel the address phase | `a_cancel_on_response` (not the new `a_cancel_holds`) |
+
+`a_seq_in_kb` fires in the fault demo D10 (`tests/mutants/README.md`).
+Not yet seen firing on a planted fault: `a_hold_in_wait`, `a_cancel_holds`,
+`a_lock_before_nonseq`, `a_wr_by_commit`, `a_rewind_after_error`, and the
+arbiter checker's `a_arb_*` (in `tb_jtag_arb` the bench compares the same
+outputs in the middle of the cycle and stops first, as it did on an
+ABORT-on-any-byte fault).
 
 New concurrent SVA not yet seen firing on a planted fault:
 `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`, `a_fifo_level_max` (the

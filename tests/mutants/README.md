@@ -10,6 +10,7 @@ under `build/mutants/<id>/`; the tree itself is never changed.
 | `demos.tsv` | the fault demos: a fault, a test, the message that must appear and the simulator's error limit |
 | `run_mutants.py` | applies each fault to a copy and runs its test there |
 | `../cases/mut_*.case` | directed cases written for mutants that survived the existing tests |
+| `R*.eqy`, `R*.sby` | equivalence proofs of relational-operator mutants of the drain engine's AHB master (below) |
 
 `make mutants` runs `python3 tests/mutants/run_mutants.py` (`--jobs N`,
 default the number of cores; `--only ID ...`). It
@@ -67,6 +68,67 @@ its unit has one, its unit bench; the table names one test that kills it.
   also after a reset inside a frame. No eqy proof was attempted: the
   equivalence rests on the order in which the SPI slave reports a frame,
   not on the host controller's logic alone.
+
+## Relational-operator mutants of the drain engine's AHB master
+
+Every relational operator of `rtl/drain/elver_drain_ahb.sv` (eleven, in
+`assign` and `if` conditions) was changed to each of its neighbours (`==` to
+`!=`, `<=`, `>=`; `!=` to `==`, `<`, `>`), one at a time, each on its own
+copy of the tree, and `tb_drain` was run on each: 30 mutants, R01 to R30 in
+line order. These are not drawn mutants and are not in `mutants.tsv`. 21 are
+killed by `tb_drain` (its reference comparison or a bound checker). The nine
+survivors are all equivalent, each proved: seven are the same function for
+every input (the 2-bit HRESP, the 4-bit beat and the 2-bit state encodings
+give the changed comparison the old one's value everywhere), proved with
+eqy; two differ only in states the master never reaches, proved by
+k-induction inside the AHB master proof's harness. The relational-operator
+mutant that had survived `tb_drain` in an earlier trial without being
+identified is one of these nine (the trial did not record which); no test
+can kill any of them. The survivors were run again on the final `tb_drain`
+(with the resets in operation and the new checkers) and survive it too.
+
+| id | line | old | new | status | proof |
+|---|---|---|---|---|---|
+| R03 | 87 | `(hresp_i != HRESP_OKAY)` | `(hresp_i > HRESP_OKAY)` | equivalent (OKAY is 0) | `R03.eqy` |
+| R06 | 88 | `(hresp_i == HRESP_RETRY)` | `(hresp_i >= HRESP_RETRY)` | equivalent (RETRY or SPLIT, as the OR with SPLIT already was) | `R06.eqy` |
+| R09 | 88 | `(hresp_i == HRESP_SPLIT)` | `(hresp_i >= HRESP_SPLIT)` | equivalent (SPLIT is the largest code) | `R09.eqy` |
+| R14 | 90 | `(hresp_i == HRESP_OKAY)` | `(hresp_i <= HRESP_OKAY)` | equivalent (OKAY is 0) | `R14.eqy` |
+| R18 | 91 | `addr_beat_q == last_beat_q` | `addr_beat_q >= last_beat_q` | equivalent: an address phase's beat never passes the transaction's last beat | `R18.sby` |
+| R20 | 162 | `(next_beat_q == '0)` | `(next_beat_q <= '0)` | equivalent (unsigned) | `R20.eqy` |
+| R24 | 266 | `(data_beat_q == last_beat_q)` | `(data_beat_q >= last_beat_q)` | equivalent: a data phase's beat never passes the last beat | `R24.sby` |
+| R27 | 266 | `(state_q != B_IDLE)` | `(state_q > B_IDLE)` | equivalent (IDLE is 0) | `R27.eqy` |
+| R30 | 267 | `(state_q != B_IDLE)` | `(state_q > B_IDLE)` | equivalent (IDLE is 0) | `R30.eqy` |
+
+Killed: R01, R02 (87); R04, R05, R07, R08 (88); R10, R11, R12 (89); R13,
+R15 (90); R16, R17 (91); R19, R21 (162); R22, R23, R25, R26 (266); R28, R29
+(267).
+
+The proofs run from the repository root (an `.eqy` file in about two
+minutes, an `.sby` file in seconds):
+
+    eqy -f -d build/eqy/R03 tests/mutants/R03.eqy
+    sby -f -d build/eqy/R18 tests/mutants/R18.sby
+
+No copy of the RTL is kept: each file writes the mutant into its work folder
+under `build/` with `sed`, and stops with an error unless the line still
+reads as in the table and the copy differs from `elver_drain_ahb.sv` in that
+one line (for the `.sby` files also in the module name). An `.eqy` file
+proves `elver_drain_top` with the mutant (the gate) equivalent to the
+unchanged one (the gold) in one partition, every matched register a cut
+point, with `sat` at depth 1: the next-state and output functions are equal
+for any state, so no reachability argument is needed. A `.sby` file proves
+the mutant module and `elver_drain_ahb` in lockstep inside the AHB master
+proof's harness (`formal/elver_drain_ahb_mut_fv.sv` instantiates
+`elver_drain_ahb_fv` with its free slave, its assumptions and its invariants,
+among them that the beats of an address or data phase never pass the last
+beat): every output and every register equal, by k-induction at depth 6.
+Changing R18's `>=` to `<=` (not equivalent) fails the same harness at step
+3, as a check that the miter sees a difference. The two `.sby` proofs hold under
+that harness's assumptions: transactions as the control unit starts them and
+a slave that keeps the two-cycle response rule. A slave that breaks it (a
+non-OKAY response with HREADY high at once, drain engine specification,
+section 7) is outside them; `tb_drain` drives that case and R18 and R24
+survive it, but it is not proved.
 
 ## Fault demos
 
