@@ -44,9 +44,9 @@ Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 225 s wall):
 baseline passed; 29 mutants killed, M02 waived; all nine demos fired with
 their messages; exit status 0.
 The drain engine demos were added later and run alone (`run_mutants.py
---only D10 D11 D12 D13 --jobs 2`): baseline `tb_drain` passed, all four fired
-with their messages, exit status 0; `make mutants` as a whole was not run
-again.
+--only D10 D11 D12 D13 --jobs 2`): baselines `tb_drain` and `tb_sys_drain`
+passed, all four fired with their messages, exit status 0; `make mutants` as
+a whole was not run again.
 
 ## Mutants
 
@@ -137,9 +137,9 @@ contention, capture while nothing drives the bus), for each concurrent
 SVA counterpart of the formal properties listed in `formal/README.md`
 (D03 to D09), and for four drain engine checks of `tb_drain` that had not
 been seen firing (D10 to D13). `m_setup_then_access` and `m_access_ends`
-are rules of the APB requester, which in `tb_drain` is the bench's own
-driver (no RTL drives the drain engine's PSEL and PENABLE), so D11 and D12
-are one-line faults of that driver, not of the RTL. D10's SEQ at a 1 KB
+are rules of the APB requester; at the drain engine's register port in the
+system top that is the system APB decoder (`elver_apb_dec`), so D11 and D12
+are faults of the decoder, run on `tb_sys_drain`. D10's SEQ at a 1 KB
 boundary is necessarily on a 64-byte boundary too, so `a_seq_in_slot` fails
 with it; for a unit bench whose demo has an error limit above 1,
 `run_mutants.py` runs the built bench a second time with
@@ -158,8 +158,8 @@ run.
 | D08 | `a_safe_when_stopped` | a stop leaves CAL_EN set | `pins not in the safe state while the sequencer is stopped`, after the mismatch on `dac_cal_en_o` |
 | D09 | `a_running_pin` | reset leaves the state RUNNING | fires |
 | D10 | `a_seq_in_kb` | a burst's last address phase is not detected (`addr_last` only for singles): after beat 15 the burst goes on with a SEQ to beat 0 of the slot at 0x0002_0000 | `burst crosses a 1 KB boundary`, with `a_seq_in_slot` and `a_seq_follows` on the same edge (error limit 3) |
-| D11 | `m_setup_then_access` | the bench's APB driver leaves PENABLE low in the access phase | `setup phase not followed by an access phase` |
-| D12 | `m_access_ends` | the bench's APB driver keeps PENABLE high after an access phase | `PENABLE still high after a completed access phase` |
+| D11 | `m_setup_then_access` | the system APB decoder drives the regions' PENABLE low (`tb_sys_drain`) | `setup phase not followed by an access phase` |
+| D12 | `m_access_ends` | the system APB decoder drives the regions' PENABLE high whenever PSEL is low, so after every access (`tb_sys_drain`) | `PENABLE still high after a completed access phase` |
 | D13 | APB `a_reset_values` | the register block's PREADY resets to 1 | `APB outputs not zero after reset`, in the bench's first reset |
 
 The faults of D02, D03, D04, D06 and D08 show first at the pins. The bench
