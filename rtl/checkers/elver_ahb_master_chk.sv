@@ -117,7 +117,10 @@ module elver_ahb_master_chk (
   default clocking @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni);
+  // Off in the first cycle after a reset: properties that compare with the
+  // cycle before would see the values from before the reset, and the state
+  // after a reset edge is a_reset_values' own check.
+  default disable iff (!rst_ni || !past_valid_q);
 
   // The outputs in the cycle after an edge that sampled reset.
   a_reset_values :
@@ -200,7 +203,7 @@ module elver_ahb_master_chk (
   // Nothing of the address phase and HWDATA moves on an edge with HREADY
   // low, but HTRANS going IDLE in the second response cycle.
   a_hold_in_wait :
-  assert property (disable iff (!rst_ni || !past_valid_q) (!hready && !resp_first) |=> ($stable(
+  assert property ((!hready && !resp_first) |=> ($stable(
       htrans
   ) && $stable(
       haddr
@@ -212,13 +215,7 @@ module elver_ahb_master_chk (
   else $error("HTRANS, HADDR, HBURST or HWDATA changed on an edge with HREADY low");
 
   a_cancel_holds :
-  assert property (disable iff (!rst_ni || !past_valid_q) resp_first |=> ($stable(
-      haddr
-  ) && $stable(
-      hburst
-  ) && $stable(
-      hwdata
-  )))
+  assert property (resp_first |=> ($stable(haddr) && $stable(hburst) && $stable(hwdata)))
   else $error("HADDR, HBURST or HWDATA changed in the first cycle of a two-cycle response");
 
   // A RETRY or SPLIT: a new request at once, and the beat re-sent as a
@@ -234,11 +231,11 @@ module elver_ahb_master_chk (
   // HLOCK from the cycle before a NONSEQ to the transaction's last address
   // phase, unless an ERROR ends it.
   a_lock_before_nonseq :
-  assert property (disable iff (!rst_ni || !past_valid_q) (htrans == TRANS_NONSEQ) |-> $past(hlock))
+  assert property ((htrans == TRANS_NONSEQ) |-> $past(hlock))
   else $error("NONSEQ without HLOCK in the cycle before");
 
   a_lock_to_last :
-  assert property (disable iff (!rst_ni || !past_valid_q) $fell(
+  assert property ($fell(
       hlock
   ) |-> $past(
       (hready && active && (haddr == last_beat_addr_q)) || resp_end_error

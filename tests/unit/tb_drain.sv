@@ -16,11 +16,11 @@ module tb_drain;
   //   SPLIT (the slave's unsplit) and may remove it mid-burst although HLOCK
   //   is high (section 7, grant loss); another master's data phase may hold
   //   HREADY low only while the address bus is not the engine's.
-  // Resets last at least two cycles (the checkers compare with the cycle
-  // before an edge). A reset in operation resets the capture FIFO model with
-  // the engine, as rst_ni resets the core in the system top; the reference
-  // restarts from the reset state of section 2 and the register reset
-  // values of section 3.
+  // The bench's own resets last four cycles; a reset in operation lasts one
+  // to five cycles (one: a reset acts on the first edge it is sampled). It
+  // resets the capture FIFO model with the engine, as rst_ni resets the core
+  // in the system top; the reference restarts from the reset state of
+  // section 2 and the register reset values of section 3.
 
   // ------------------------------------------------------------ constants
   localparam int unsigned CLK_HALF_PS = 10_172;
@@ -1117,7 +1117,7 @@ module tb_drain;
     pair_second_due = 1'b0;
   endfunction
 
-  // Starts a reset of 2 .. 5 cycles in this cycle when the reference is in
+  // Starts a reset of 1 .. 5 cycles in this cycle when the reference is in
   // the aimed state; counts the remaining cycles of a reset under way.
   function automatic void aim_reset();
     bit hit;
@@ -1144,7 +1144,8 @@ module tb_drain;
     if (!hit) return;
     saw($sformatf("reset_%s", reset_aim.name()));
     if (reset_aim != AIM_RANDOM) reset_aim = AIM_NONE;
-    aim_rst_left = $urandom_range(5, 2);
+    aim_rst_left = $urandom_range(5, 1);
+    if (aim_rst_left == 1) saw("reset_one_cycle");
     reset_epoch++;
   endfunction
 
@@ -2035,7 +2036,8 @@ module tb_drain;
       "reset_AIM_RESP_FIRST",
       "reset_AIM_RESP_SECOND",
       "reset_AIM_FLUSH",
-      "reset_AIM_RANDOM"
+      "reset_AIM_RANDOM",
+      "reset_one_cycle"
   };
 
   bit rate_only;
