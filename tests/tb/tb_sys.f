@@ -2,6 +2,10 @@
 -f rtl/checkers/checkers.f
 -f rtl/checkers/drain_checkers.f
 -f rtl/checkers/jtag_checkers.f
+-f rtl/checkers/sys_checkers.f
+-f rtl/checkers/hkmon_checkers.f
+-f rtl/checkers/tsync_checkers.f
+-f rtl/checkers/mbist_checkers.f
 tests/tb/tb_bench_pkg.sv
 tests/tb/tb_spi_if.sv
 tests/unit/tb_unit_shell.sv
