@@ -135,8 +135,9 @@ commit, and parameters other than the defaults.
 
 ## Companion block benches
 
-Written from the drain engine and JTAG pages (`doc/drain.rst`,
-`doc/jtag.rst`), never from the RTL. The system top `elver_sys_top` has its
+Written from the companion pages (`doc/drain.rst`, `doc/jtag.rst`,
+`doc/hkmon.rst`, `doc/tsync.rst`, `doc/mbist.rst`, `doc/system.rst`) and the
+sequencer specification's section 17, never from the RTL. The system top `elver_sys_top` has its
 own bench, `tb_sys` in `tests/tb/` (`tests/tb/README.md`), one build with a
 scenario per run; the runner reports each scenario as `tb_sys:NAME` after
 the unit benches.
@@ -144,11 +145,19 @@ the unit benches.
 | bench | design | checked |
 |---|---|---|
 | `tb_capr_switch` | `elver_capr_switch` | both readers' views and the FIFO-side handshakes every cycle against a reference of the owner-switch rule (specification, section 8), 300,000 random cycles with resets |
-| `tb_drain` | `elver_drain_top` | a cycle reference of collection, transactions, the AHB master, registers and interrupts, every output every cycle; a capture FIFO model, an AHB slave memory with 0 to 4 wait states, RETRY, SPLIT and ERROR, an arbiter with grant delay and removal, an APB driver; every word in memory for order, sequence number, gaps and duplicates; directed tests of the page's timing diagrams, ring full, flushes, FIFO clears, reset in a burst, an ERR_CLR in an ERROR's end cycle and EN = 0 in a flush's completion cycle; `+rate_only` gives the throughput figures of `make drain-rate` |
+| `tb_drain` | `elver_drain_top` | a cycle reference of collection, transactions, the AHB master, registers and interrupts, every output every cycle; a capture FIFO model, an AHB slave memory with 0 to 4 wait states, RETRY, SPLIT and ERROR, an arbiter with grant delay and removal, an APB driver; every word in memory for order, sequence number, gaps and duplicates; directed tests of the page's timing diagrams, ring full, flushes, FIFO clears, reset in a burst, an ERR_CLR in an ERROR's end cycle and EN = 0 in a flush's completion cycle; resets in operation aimed at arbitration, mid-burst, both cycles of a two-cycle response and a pending flush, and random ones, with the reference restarted; `+rate_only` gives the throughput figures of `make drain-rate` |
 | `tb_jtag` | `elver_jtag_top` (two IDCODE values) | an adapter model with random TCK phase and duty at and above the page's minimums, TRST_N and reset in mid-scan, against a cycle reference of the TAP: TDO, TDO_OE, TAP state and every command-port event every cycle; all 32 TAP transitions and every frame end kind required |
-| `tb_jtag_arb` | `elver_cmd_arb` | the core port and each front end's byte every cycle against a reference of the arbiter rules, 600,000 cycles of random and aimed frames |
+| `tb_jtag_arb` | `elver_cmd_arb` | the core port, each front end's byte and the cross-transport ABORT (`abort_o`) every cycle against a reference of the arbiter rules (system page, section 3), 600,000 cycles of random and aimed frames and directed ABORTs either way |
+| `tb_hkmon` | `elver_hkmon_top` | a reference written from the HK monitor page: `alarm_o`, `irq_o`, `stop_o`, PREADY, PSLVERR and PRDATA every cycle; random HK streams near the limits in both formats, persistence 1 and 16 and a run one short, hysteresis re-arm, saturating counters, the same-cycle rules, reset in operation; 33 required events |
+| `tb_tsync` | `elver_tsync_top` with a real `elver_timebase`, and with time inputs driven by the bench | a reference written from the time-sync page: every output and register read on the page's cycle; random pulse trains inside and outside the window, glitches at the filter length, both edges, missed windows, one-shot and continuous mode, desync, drift extremes, host loads on the load edge and the request cycle; 41 required cases |
+| `tb_mbist` | `elver_mbist_top` with two fault-model memories (`mbist_faulty_ram.sv`, a bench model in place of the wrapper) | a reference running March C- over a software copy of the faulty memory: stuck-at, transition, coupling, address-decoder and retention faults at random addresses and bits, first fail, fail bits and count as predicted; fault-free runs at every background; stop on fail, run to end, refusals, APB, resets in a test |
+| `tb_ram_test_port` | `elver_ram_1r1w` at 64 x 24, 64 x 40 and 8 x 40, and `elver_core` | the test port against an array model; the rules of section 17 on the core: padding, FIFO held empty with OVERFLOW kept, BUSY refusals, RUN refused in the two cycles after a test, every word unwritten afterwards |
+| `tb_apb_dec` | `elver_apb_dec` | a reference written from the system page, section 5: four slave models with 0 to 4 wait states and random responses off their turn, absent and unmapped regions answered by the decoder, back-to-back transfers, resets in setup and access phases |
 
-The protocol checkers of the AHB master and APB slave
-(`rtl/checkers/drain_checkers.f`) and of the TAP and command-port handshake
-(`rtl/checkers/jtag_checkers.f`) are bound in these benches and in `tb_sys`.
+The protocol checkers of the AHB master and APB slaves
+(`rtl/checkers/drain_checkers.f`, `hkmon_checkers.f`, `tsync_checkers.f`,
+`mbist_checkers.f`), of the TAP and command-port handshake
+(`rtl/checkers/jtag_checkers.f`) and of the system top
+(`rtl/checkers/sys_checkers.f`) are bound in these benches where their
+design is, and all of them in `tb_sys`.
 
