@@ -496,7 +496,8 @@ clocks and unbuffered resets.
 
 MBIST (IR 0x4) reaches the March memory BIST (memory BIST specification,
 section 9) in the style of the optional RUNBIST instruction of IEEE 1149.1
-(IEEE Standard Test Access Port and Boundary-Scan Architecture, clause 8).
+(IEEE Standard Test Access Port and Boundary-Scan Architecture, the clause
+on instructions).
 The TAP has a start output and a 32-bit result input for it
 (``elver_jtag_tap``: ``bist_start_o``, ``bist_result_i``).
 

@@ -452,7 +452,7 @@ vector is 0.
 The JTAG front end (JTAG front end specification, section 11) has the
 instruction MBIST, IR code 0x4, in the style of the optional RUNBIST
 instruction of IEEE 1149.1 (IEEE Standard Test Access Port and
-Boundary-Scan Architecture, clause 8):
+Boundary-Scan Architecture, the clause on instructions):
 
 * Start. On the detected TCK rise in Update-IR with TMS 0 (the rise that
   enters Run-Test/Idle) while the instruction is MBIST (it became current on
