@@ -10,40 +10,51 @@ CAL_EN, and a 32-bit coarse / 16-bit fine time base. Samples and time stamps
 go into a 64-record capture FIFO that the host streams back over SPI.
 
 One clock, 49.152 MHz; technology IHP SG13G2. The specification is
-`doc/spec.rst`.
+`doc/spec.rst`; each companion block has its own page in `doc/`.
 
 **Release 1.0 of the sequencer** (`elver_top`; READ_ID answers version
 1.0): every feature of the specification is built, the verification closure
 targets pass (`make coverage`, `make formal`, `make mutants`) and the layout
 closes (`make pnr`). The figures below say which make target measured each.
-Two companion blocks of the next release, the AHB burst drain engine and the
-JTAG front end, are built and tested on their own and in the system top
-`elver_sys_top`; `elver_top` keeps its ports and cycle behaviour.
+
+**Companion blocks of the next release**, each its own units, file list,
+page, flat-port top for use alone and tests, and all of them attached in the
+system top `elver_sys_top`: the AHB burst drain engine, the JTAG front end
+with the command-port arbiter (and its cross-transport ABORT), the
+housekeeping limit monitor, the external time-sync input and the March
+memory BIST (with a JTAG MBIST instruction). They attach through the core's
+command port, capture read port, an APB address decoder and four core hooks
+(specification, section 17: push observation, external stop request,
+time-load port, memory test port); `elver_top` ties every hook off and keeps
+the ports and cycle behaviour of release 1.0.
 
 ## Repository
 
 | path | content |
 |---|---|
-| `doc/spec.rst` | specification of the sequencer: pins, parameters, instruction set and timing, loops, errors, host commands, records, FIFO rates, latency budgets, integration, implementation, test plan |
+| `doc/spec.rst` | specification of the sequencer: pins, parameters, instruction set and timing, loops, errors, host commands, records, FIFO rates, latency budgets, integration, implementation, test plan, companion hooks (section 17) |
 | `doc/drain.rst` | AHB burst drain engine: pins, APB registers, records in memory, ring, commit and rewind rules, burst timing, throughput |
-| `doc/jtag.rst` | JTAG front end (TAP, instructions, CMD frames, timing) and the command-port arbiter shared with SPI |
-| `doc/system.rst` | system top `elver_sys_top`: block diagram, ports, what attaches where |
+| `doc/jtag.rst` | JTAG front end (TAP, instructions, CMD frames, MBIST instruction, timing) and the command-port arbiter shared with SPI |
+| `doc/hkmon.rst` | housekeeping limit monitor: limits, persistence, hysteresis, sticky alarms, counters, peak hold, alarm pin, interrupt, stop request, APB registers |
+| `doc/tsync.rst` | external time-sync input: filter, one-shot and continuous modes, window, missed pulses, drift, desync, APB registers |
+| `doc/mbist.rst` | March C- memory BIST: backgrounds, retention pause, operation schedule, results, refusals, APB registers, JTAG start |
+| `doc/system.rst` | system top `elver_sys_top`: block diagram, ports, command port, APB address map, core hooks, synthesis |
 | `rtl/` | the sequencer's units (`elver_*.sv`, one module or interface per file), `elver_core` (every unit but the SPI slave), `elver_top`, file list `elver.f` |
-| `rtl/drain/`, `rtl/jtag/`, `rtl/sys/` | the drain engine (`drain.f`, top `elver_drain_top`), the JTAG front end and arbiter (`jtag.f`, top `elver_jtag_top`), the system top (`sys.f`) |
-| `rtl/checkers/` | bound SVA checker modules and their `bind`s: `checkers.f` (sequencer, test-plan cover points), `drain_checkers.f`, `jtag_checkers.f` (never synthesized) |
+| `rtl/drain/`, `rtl/jtag/`, `rtl/hkmon/`, `rtl/tsync/`, `rtl/mbist/`, `rtl/sys/` | the companion blocks, each with its file list and flat-port top (`elver_drain_top`, `elver_jtag_top`, `elver_hkmon_top`, `elver_tsync_top`, `elver_mbist_top`), and the system top with its APB decoder (`sys.f`) |
+| `rtl/checkers/` | bound SVA checker modules and their `bind`s, one file list per block (`checkers.f` for the sequencer with the test-plan cover points, `drain_checkers.f`, `jtag_checkers.f`, `hkmon_checkers.f`, `tsync_checkers.f`, `mbist_checkers.f`, `sys_checkers.f`); never synthesized |
 | `rtl/lint/` | Verilator lint waivers (each with its reason), Yosys elaboration checks |
-| `tests/model/` | C reference model (DPI-C; parameters at initialisation; SPI-pin and command-port entries) and its stand-alone self-test |
-| `tests/tb/` | top-level testbench: model comparison on every cycle, SPI host, behavioral ADC and DAC |
-| `tests/unit/` | unit benches and system-top benches, each with its own reference written from its specification |
+| `tests/model/` | C reference model (DPI-C; parameters at initialisation; SPI-pin and command-port entries; the core hooks) and its stand-alone self-test |
+| `tests/tb/` | the bench package (SPI host, model comparison), the top-level bench `tb_top` and the one system-top bench `tb_sys` with its scenario groups, behavioral ADC and DAC |
+| `tests/unit/` | unit benches, each with its own reference written from its page |
 | `tests/cases/` | directed test cases (inputs written by the project) |
 | `tests/gen/` | random program generator on fixed named seeds |
 | `tests/coverage/` | coverage script and its exclusions |
-| `tests/mutants/` | the mutant and fault-demo tables (deliberate test bugs) and their script |
-| `tests/gls/` | gate-level bench and the C driver that writes its expected pin trace |
+| `tests/mutants/` | the mutant and fault-demo tables (deliberate test bugs), their script, and the equivalence proofs of the drain engine's relational mutants |
+| `tests/gls/` | gate-level benches (`tb_gls` for `elver_top`, `tb_gls_bist` for the BIST on `elver_sys_top`) and the C driver that writes `tb_gls`'s expected pin trace |
 | `tests/sigrok_dac.sh` | decodes the DAC pins of a VCD with sigrok-cli's SPI decoder |
 | `tests/run_tests.py` | test runner |
 | `formal/` | SymbiYosys proofs with cover runs (`formal/README.md`) |
-| `flow/` | OpenROAD flow settings, SDC, PDN and macro placement scripts, report script |
+| `flow/` | OpenROAD flow settings: shared (`common.mk`), for blocks with the SRAM macros (`macros.mk`) and without (`logic.mk`), one file per top in `flow/blocks/`; SDC, PDN, macro placement and report scripts |
 | `.ci/run` | CI entry point |
 
 ## Build and test
@@ -60,20 +71,21 @@ Debian packages it needs and prints each target's time):
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` lint with the waiver files and slang `-Werror` with the checkers, of `elver_top`, `elver_drain_top`, `elver_jtag_top` and `elver_sys_top`; Verible format check of every `.sv` |
-| `make test` | builds the top-level bench at the default parameters and at two other parameter sets and runs the model self-test, every unit and system-top bench, every directed case, the sigrok DAC decode and 2,000 random programs at the defaults, then at each other set the directed cases that apply and 500 random programs; ends with `N passed, N failed` |
-| `make elab` | Yosys `read_slang` of each of the four tops; fails on a latch, combinational loop, undriven or multiply driven net or an asynchronous reset |
-| `make coverage` | builds the top-level bench and every unit bench with Verilator line and user coverage, runs every directed case, the first 100 random programs of each named seed and every unit bench, merges the data with `verilator_coverage`, prints lines and branches (if/else arms, case items, ternary arms) per RTL file and the hits of every test-plan cover point (specification, section 16); fails below 90% of lines or branches, on an RTL file that no bench reaches, on a cover point never hit or on a failing case |
+| `make lint` | Verilator `-Wall` lint with the waiver files and slang `-Werror` with the checkers, of `elver_top`, each companion top and `elver_sys_top`; Verible format check of every `.sv` |
+| `make test` | builds the top-level bench at the default parameters and at two other parameter sets, the system-top bench once, and every unit bench; runs the model self-test, every unit bench, every system-top scenario (`tb_sys:NAME`, each its own process), every directed case, the sigrok DAC decode and 2,000 random programs at the defaults, then at each other set the directed cases that apply and 500 random programs; ends with `N passed, N failed` |
+| `make elab` | Yosys `read_slang` of every top; fails on a latch, combinational loop, undriven or multiply driven net or an asynchronous reset |
+| `make coverage` | builds the top-level bench, the system-top bench and every unit bench with Verilator line and user coverage, runs every directed case, the first 100 random programs of each named seed, every system-top scenario and every unit bench, merges the data with `verilator_coverage`, prints lines and branches per RTL file and the hits of every test-plan cover point; fails below 90% of lines or branches, on an RTL file that no bench reaches, on a cover point never hit or on a failing run |
 | `make formal` | every `formal/*.sby` (k-induction proofs and their cover runs); one line per file, fails on anything but a full pass |
-| `make mutants` | 30 one-line RTL faults on lines drawn with `shuf` and nine fault demos, each applied to its own copy of the tree under `build/mutants/`; each fault's named test must fail on its copy, a demo's with its check's message (`tests/mutants/README.md`) |
-| `make drain-rate` | drain engine throughput from `tb_drain`: sustained records per second with back-to-back SAMPLE records at 0 and 4 wait states, burst latency and peak FIFO level (drain engine page, section 9) |
-| `make jtag-latency` | RUN and ABORT over JTAG at the system top in core edges after the TCK rise of bit 7 of the command byte, and the streaming rate at TCK = clk/8, from `tb_sys_jtag` (JTAG page, section 10) |
-| `make synth` | OpenROAD flow to floorplan on IHP SG13G2 and a report of cells, area and worst paths (outside CI) |
-| `make pnr` | OpenROAD flow through detailed routing; passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners, then runs `make gls` on the routed netlist (outside CI, before a release) |
-| `make gls` | gate-level test from X of the synthesized (`1_2_yosys.v`) or routed (`GLS_NETLIST=6_final.v`) netlist in Icarus with the PDK's cell and SRAM models (outside CI) |
+| `make mutants` | 30 one-line RTL faults on lines drawn with `shuf` and the fault demos, each applied to its own copy of the tree under `build/mutants/`; each fault's named test must fail on its copy, a demo's with its check's message (`tests/mutants/README.md`) |
+| `make drain-rate` | drain engine throughput from `tb_drain` (drain engine page, section 9) |
+| `make jtag-latency` | RUN and ABORT over JTAG at the system top and the streaming rate at TCK = clk/8, from the system bench (JTAG page, section 10) |
+| `make synth [BLOCK=top]` | OpenROAD flow to floorplan on IHP SG13G2 and a report of cells, area and worst paths; `BLOCK` is `elver_top` (default) or any top of `flow/blocks/` (outside CI) |
+| `make pnr [BLOCK=top]` | OpenROAD flow through detailed routing; passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners; for `elver_top` it then runs `make gls` on the routed netlist (outside CI, before a release) |
+| `make gls` | gate-level test from X of `elver_top`'s synthesized (`1_2_yosys.v`) or routed (`GLS_NETLIST=6_final.v`) netlist in Icarus with the PDK's cell and SRAM models, then `make gls-bist` (outside CI) |
+| `make gls-bist` | the memory BIST over APB on every memory and background, on the RTL and then on `elver_sys_top`'s synthesized netlist (from `make synth BLOCK=elver_sys_top`) with the PDK's SRAM models, padding bits included (outside CI) |
 
-All output goes under `build/`; the flow runs in `FLOW_WORK` (default
-`/tmp/elver_flow`).
+All output goes under `build/`; the flow runs in `FLOW_ROOT/BLOCK` (default
+`/tmp/elver_flow/BLOCK`).
 
 ## Release 1.0: measured figures
 
@@ -98,11 +110,11 @@ targets are the specification's.
 | test-plan cover points | 95 of 95 hit (specification, section 16) | all | `make coverage` |
 | formal | 10 of 10 `.sby` pass: five k-induction proofs (single OE and break-before-make; reset and ABORT to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port) and their five cover runs | all | `make formal` |
 | mutants | 29 of 30 killed, one waived with its reason; 9 of 9 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
-| cells | 7,240: 7,237 standard cells (793 flops, 1,419 timing repair buffers) and 3 SRAM macros; 12,285 fill and decap cells besides | -- | `make pnr` |
-| cell area | 237,157 um2 (131,389 um2 of it macros), 59.6% of the 1120 x 360 um core; die 1160 x 400 um | -- | `make pnr` |
-| setup WNS, slow / fast corner, 20.345 ns, 20% of the period as I/O delay on every port | +7.242 ns / +14.577 ns | >= 0 | `make pnr` |
-| hold WNS, slow / fast corner | +0.481 ns / +0.200 ns | >= 0 | `make pnr` |
-| no-bubble fetch path, program RAM read data to its read address, slow corner | arrival 12.620 ns, required 21.477 ns, slack +8.857 ns | >= 0 | `make pnr` |
+| cells | 7,143: 7,140 standard cells (793 flops, 852 hold buffers, 3 antenna cells) and 3 SRAM macros; 12,304 fill and decap cells besides | -- | `make pnr` |
+| cell area | 236,713 um2 (131,389 um2 of it macros), 59.5% of the 1120 x 360 um core; die 1160 x 400 um | -- | `make pnr` |
+| setup WNS, slow / fast corner, 20.345 ns, 20% of the period as I/O delay on every port | +7.014 ns / +14.754 ns | >= 0 | `make pnr` |
+| hold WNS, slow / fast corner | +0.522 ns / +0.217 ns | >= 0 | `make pnr` |
+| no-bubble fetch path, program RAM read data to its read address, slow corner | arrival 12.048 ns, required 21.167 ns, slack +9.119 ns | >= 0 | `make pnr` |
 | router DRC violations / unrouted nets / ports without a delay | 0 / 0 / 0 | 0 | `make pnr` |
 | gate-level test from X, routed netlist | 8,251 cycles, every pin known and equal to the C model on every cycle after the first reset edge | pass | `make gls` (run by `make pnr`) |
 
@@ -113,14 +125,21 @@ SG13G2 two-port SRAM macros in the implementation (specification, section
 unknown word on a read of the address written on the same edge, and a bound
 checker flags any use of such a word in every simulation.
 
-The last `make pnr` took 35 minutes on 4 cores; the last `.ci/run` took
-22 minutes 7 s on 8 cores from a clean clone with an empty HOME (lint 3 s, test 596 s, elab 1 s, coverage 469 s, formal 32 s, mutants 225 s).
+The layout figures are from `make pnr` on `elver_top` with the companion
+hooks tied off, on the tree just before the RAM wrapper's physical width
+moved from package functions into the wrapper's own parameters (the same
+widths, no logic change); it passed, with `make gls` on the routed netlist
+(8,251 cycles, every pin known and equal to the model), in 1 h 7 min on 4
+cores of a machine loaded by other builds (the release 1.0 run took 35
+minutes). The release 1.0 tree itself, laid out again earlier the same day, gave
+the release 1.0 figures exactly.
 
-What was not run for the release: `make pnr` on `elver_drain_top`,
-`elver_jtag_top` or `elver_sys_top` (the flow builds `elver_top` only);
-gate-level simulation with timing (`make gls` is zero-delay, `-gno-specify`)
-and of more than one case; KLayout DRC and LVS sign-off decks (only the
-router's DRC check); coverage at parameters other than the defaults.
+What was not run: `make pnr` on any top but `elver_top` (the flow builds
+every top of `flow/blocks/`; the companion tops and `elver_sys_top` were
+synthesized only); gate-level simulation with timing (`make gls` is
+zero-delay, `-gno-specify`) and of more than one case per top; KLayout DRC
+and LVS sign-off decks (only the router's DRC check); coverage at parameters
+other than the defaults.
 
 ## Companion blocks
 
@@ -131,11 +150,20 @@ router's DRC check); coverage at parameters other than the defaults.
 | RUN over JTAG to the first pin action, after the TCK rise of the RUN byte's bit 7 | 4 edges (5 with a SEL to a channel first) | `make jtag-latency` |
 | ABORT over JTAG to the safe state | 4 edges after the TCK rise of bit 7 | `make jtag-latency` |
 | streaming over JTAG at TCK = clk/8 | 320 cycles a record, 153,600 records/s | `make jtag-latency` |
+| cross-transport ABORT (a refused frame's ABORT command byte) to the safe state, state STOPPED | on the edge after its byte cycle, as an ABORT on the owning transport | `make test` (`tb_sys:xabort_*`) |
+| HK monitor: record push to the alarm pin / to the stop request / to the safe state | edge p+1 / cycle p+1 / edge p+2 | `make test` (`tb_hkmon`, `tb_sys:hkmon_*`) |
+| time sync: `sync_i` change to the time base load, filter of N cycles | N + 3 edges (66,887 loads, N from 1 to 65,535) | `make test` (`tb_tsync`) |
+| memory BIST: full run, both memories, three backgrounds, no pause | 1,922 cycles (39.1 us); one background 642 | `make test` (`tb_mbist`) |
+| memory BIST on the synthesized netlist of `elver_sys_top` with the PDK's SRAM models, from X | 12 tests (each memory alone and both, every background alone and all three), pass, every watched output known | `make gls-bist` |
+| system top after synthesis: cells, area, worst setup slack (slow corner) | 28,315 cells, 521,608 um2 (131,389 um2 macros), +9.389 ns, the sequencer's no-bubble fetch path | `make synth BLOCK=elver_sys_top` |
+| each companion top after synthesis | drain 6,741 cells, +10.972 ns; HK monitor 7,104, +12.353 ns; time sync 5,252, +8.942 ns; BIST 2,397, +13.373 ns; JTAG 437, +14.868 ns (system page, section 7) | `make synth BLOCK=<top>` |
 
-The drain engine's unit bench (`tb_drain`), the owner switch's
-(`tb_capr_switch`), the TAP's (`tb_jtag`), the arbiter's (`tb_jtag_arb`) and
-the two system-top benches (`tb_sys_drain`, `tb_sys_jtag`, both against the
-C model) run in `make test` (`tests/unit/README.md`).
+Every companion block's unit bench (`tests/unit/README.md`) and every
+system-top scenario of `tb_sys` (`tests/tb/README.md`: drain, JTAG,
+cross-transport ABORT, core hooks, HK monitor, time sync, memory BIST, all
+against the C model on every cycle) run in `make test`.
+
+@@CI@@
 
 ## Known issues
 
@@ -146,37 +174,41 @@ A line and a reason each. None fails CI.
   CAP_DEPTH other than 64, are not run. The directed cases whose expectations
   are written for the default timing are not run at these sets
   (`EXCLUDED_AT_SETS` in `tests/run_tests.py` gives each with its reason).
+  The system bench builds at the default parameters only.
 - Mutant M02 (reset value of the host controller's received-byte index) is
   waived as equivalent without a proof: every frame starts with
   `frame_start`, which reloads the index; eqy was not run on it.
-- The fault demos D03 and D06 run with a simulator error limit of 2, as two
-  assertions fail on the same edge and Verilator reports them in its own
-  order (`tests/mutants/demos.tsv`). `make mutants` builds the copies' top
-  bench at `-O0`, not at the `-O2` of `make test`.
+- The fault demos D03 and D06 run with a simulator error limit of 2, and D10
+  with 3, as several assertions fail on the same edge and Verilator reports
+  them in its own order (`tests/mutants/demos.tsv`). `make mutants` builds the
+  copies' top bench at `-O0`, not at the `-O2` of `make test`.
 - Some bound assertions have not been seen firing on a planted fault; they
-  are listed in `formal/README.md`. `a_loop_depth_max` cannot fail by
-  construction (two one-bit stack flags).
+  are listed in `formal/README.md` (among them the new AHB, drain control,
+  arbiter and APB decoder properties named there). `a_loop_depth_max` cannot
+  fail by construction. The external stop checker was seen firing on its
+  faults only with a stimulus that is not in the tree.
 - The fetch proof cuts the program RAM's read data free and assumes only that
   a word read from a written address is the ENDLOOP word exactly when the
   fetch unit's ENDLOOP map marks it; that link is by construction, not
-  proved. The fetch proof has no RAM-conflict property (the bound SVA has).
-  The host and FIFO proofs' base cases are too short to reach a five-byte
-  frame or a full FIFO, so faults there show as UNKNOWN (a failed induction
-  step), which `make formal` also fails (`formal/README.md`).
-- The checkers, the test-plan cover checker and the formal harnesses read
-  internal names of the units (loop stack, word in flight, pointers, TAP
-  state); renaming them breaks the bind or the proof (the build or the run
-  fails; nothing passes silently). The test-plan points for ABORT on a HALT
-  and on a faulty word are aimed by cycle counting (case `cov_abort_kinds`);
-  a change of the bench's SPI frame timing can move them, and `make
-  coverage` then reports them as never hit.
+  proved. The host and FIFO proofs' base cases are too short to reach a
+  five-byte frame or a full FIFO, so faults there show as UNKNOWN, which
+  `make formal` also fails. The drain engine's proofs assume the AHB slave's
+  two-cycle response rule; the time-sync proof assumes the APB requester's
+  rule that an access keeps its setup's address and data.
+- The checkers, the test-plan cover checkers, the formal harnesses and the
+  system bench's hook scenarios read internal names of the units (loop stack,
+  pointers, TAP state, the wrapper's array ports, the system top's hook
+  wires); renaming them breaks the bind, the build or the proof (nothing
+  passes silently). The test-plan points for ABORT on a HALT and on a faulty
+  word are aimed by cycle counting (case `cov_abort_kinds`).
+- In the system bench's hook scenarios the model takes the hook inputs from
+  the design's hook wires (stimulus at the core boundary); what each
+  companion drives on a hook is checked against that companion's own
+  reference in its scenarios.
 - Random stops rarely cut a DAC frame: of the 2,000 random programs, 131 stop
   a program that sends DAC frames and 8 cut one. ABORT in the middle of a
   frame and on the edge of its last SCK fall are covered by the directed
   cases `abort_dac`, `dac_vcd` and `corner_dac_last_fall`.
-- The `tb_sys_jtag` bench takes about 8 minutes to build with Verilator; it
-  is most of `make test`'s 10 minutes and a large part of `make coverage`'s
-  8.
 - The hold repair margin of 0.3 ns adds 869 hold buffers; the router warns
   that the macro pins are off its grid (DRT-0418) but routes them with no
   violation. The fast corner pairs cell libraries at -40 C with macro
@@ -185,17 +217,52 @@ A line and a reason each. None fails CI.
   bits wide; other 64-word shapes stop its elaboration.
 - Drain engine: a burst cut by a host CLEAR_FIFO still runs to its end on the
   bus (a defined-length burst is not cut) and writes memory beyond the ring's
-  write index, which does not move (drain engine page, section 6). With an
-  IDLE_TIME below 16 remainders go out as singles, which do not keep pace with
-  back-to-back SAMPLE records in the worst case; the throughput claim is for
-  IDLE_TIME >= 16 (reset value 256). One blind mutant of the AHB master
-  (a relational operator) survived `tb_drain` in its author's trial and was
-  not analysed. `tb_drain` has one directed reset in operation and no random
-  resets. The checkers `a_seq_in_kb`, `m_setup_then_access`, `m_access_ends`
-  and the APB reset-value check have not been seen firing.
+  write index, which does not move (drain engine page, section 6). A memory
+  BIST started while the drain engine has a burst in flight clears the FIFO
+  the same way (the BIST refuses only while the sequencer is busy). With an
+  IDLE_TIME below 16 remainders go out as singles, which do not keep pace
+  with back-to-back SAMPLE records in the worst case; the throughput claim is
+  for IDLE_TIME >= 16 (reset value 256). The relational mutants of the AHB
+  master that survive `tb_drain` are proved equivalent by eqy and sby files
+  in `tests/mutants/` that are run by hand, not by CI; which of them the
+  earlier trial's blind mutant was is not recorded.
+- Memory test: the core sees memory test while either memory's test mode is
+  high, so a test of the capture memory alone also leaves every program word
+  unwritten, and a test of the program memory alone also empties the FIFO
+  (specification, section 17). The macros' physical column interleave is not
+  modelled: the backgrounds are defined by logical address and bit. BIST
+  fail reporting is exercised in `tb_mbist` with fault models, not at the
+  system top; the RUN refusal after a test is two cycles (one more than after
+  a stop).
+- HK monitor: its eight limits each have their own comparators and counters
+  (7,104 cells after synthesis), where one record a cycle would allow one
+  shared datapath. The reset limits are neutral only for unsigned inputs
+  (HK monitor page, section 5). Its interrupt follows the registers on the
+  same edge, the time sync's and BIST's one edge later: each page gives its
+  own timing.
+- Time sync: `tload_fine_o` is a constant 0, not a flop (time-sync page);
+  NB_SECOND_DESYNC_P = 0 is not refused at elaboration and then never
+  signals desync; an accepted pulse in the cycle of a STOP still loads the
+  time base (documented). The default one-second period is never simulated
+  (the benches program short periods).
+- The APB decoder's bound "access completes" property uses a bound of 16
+  access cycles; a slower slave would trip it (the project's slaves answer in
+  one).
 - JTAG: no boundary scan (no EXTEST, SAMPLE or PRELOAD); the default IDCODE's
   manufacturer field is a placeholder (0x000) for the integrator. TCK held
   high across the TRST_N release and an IDCODE with bit 0 clear are not
   tested; simulation has no metastability, so the late synchronizer sample
-  that the TMS/TDI hold time of 2 cycles allows for is not shown.
-- The system top has no reset-to-known-outputs check and no layout.
+  that the TMS/TDI hold time of 2 cycles allows for is not shown. An APB BIST
+  start in the same cycle as a JTAG one is replaced by the JTAG start without
+  a flag.
+- Two benches (`tb_apb_dec`, `tb_tsync`) hold an environment module and the
+  bench top in one file.
+- Repeated code (`duplicates`): the APB slave front end (setup decode,
+  PREADY, PSLVERR and PRDATA flops) is written once per register block
+  (drain engine, HK monitor, time sync, BIST) rather than as one shared
+  unit; the unit benches repeat their APB drivers, AHB and clock helpers, and
+  the formal harnesses repeat reset and stimulus set-up. Not factored.
+- The system top has not been placed and routed (`make pnr
+  BLOCK=elver_sys_top` was not run), nor any companion top alone; their
+  figures are after synthesis and floorplan only. Gate-level simulation of
+  the system top is the BIST bench on the synthesized netlist only.
