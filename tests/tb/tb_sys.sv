@@ -163,7 +163,12 @@ module tb_sys;
   logic [31:0] hook_tload_coarse;
   logic [15:0] hook_tload_fine;
   logic        hook_mem_test;
-  assign hook_stop = u_dut.hk_stop;
+  // The hook scenarios force the core's external stop input itself (not the
+  // HK monitor's output, whose own checker would see a stop with no record)
+  // and tell the model through hook_stop_forced.
+  logic        hook_stop_forced;
+  initial hook_stop_forced = 1'b0;
+  assign hook_stop = u_dut.hk_stop || hook_stop_forced;
   assign hook_tload = u_dut.tload_bus.load;
   assign hook_tload_coarse = u_dut.tload_bus.load_coarse;
   assign hook_tload_fine = u_dut.tload_bus.load_fine;

@@ -8,9 +8,11 @@
 // next, so the edge between samples it once.
 task automatic hook_stop_pulse();
   @(negedge clk);
-  force u_dut.hk_stop = 1'b1;
+  hook_stop_forced = 1'b1;
+  force u_dut.ext_stop = 1'b1;
   @(negedge clk);
-  release u_dut.hk_stop;
+  release u_dut.ext_stop;
+  hook_stop_forced = 1'b0;
 endtask
 
 task automatic hook_tload_pulse(input logic [31:0] coarse, input logic [15:0] fine);
@@ -79,13 +81,15 @@ task automatic scn_hooks_ext_stop();
   $display("tb_sys:hooks_ext_stop: %0d runs STOPPED, %0d ABORTED", stopped, aborted);
   if (stopped < 10 || aborted < 5) fail("too few runs stopped by the request or by ABORT");
   // Held high: the program stops one edge after its first issue edge.
-  force u_dut.hk_stop = 1'b1;
+  hook_stop_forced = 1'b1;
+  force u_dut.ext_stop = 1'b1;
   wait_cycles(20);
   spi.command(CMD_RUN);
   wait_cycles(20);
   if (running) fail("a stop request held high let the program run");
   if (elver_model_state() != STATE_STOPPED) fail("the held request did not leave STOPPED");
-  release u_dut.hk_stop;
+  release u_dut.ext_stop;
+  hook_stop_forced = 1'b0;
   // Not running: no effect.
   hook_stop_pulse();
   spi.command(CMD_CLEAR_FLAGS);
