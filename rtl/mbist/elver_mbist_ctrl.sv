@@ -16,6 +16,9 @@ module elver_mbist_ctrl
   if (elver_pkg::CAP_DEPTH != WORDS) begin : gen_depth_check
     $error("elver_mbist_ctrl: the memories are tested in lockstep and need one depth");
   end
+  if (VEC_W < PROG_W) begin : gen_width_check
+    $error("elver_mbist_ctrl: the fail vector is narrower than the program memory's word");
+  end
 
   typedef enum logic [1:0] {
     BIST_IDLE,

@@ -6,8 +6,9 @@ package elver_mbist_pkg;
   localparam int unsigned MEM_AW = $clog2(WORDS);
   localparam int unsigned PROG_W = elver_pkg::PROG_PHYS_W;
   localparam int unsigned CAP_W = elver_pkg::CAP_PHYS_W;
-  // The fail vector holds the wider memory's word.
-  localparam int unsigned VEC_W = (CAP_W > PROG_W) ? CAP_W : PROG_W;
+  // The fail vector holds the wider memory's word, the capture memory's (44
+  // bits against 32; elver_mbist_ctrl stops the elaboration if it is not).
+  localparam int unsigned VEC_W = CAP_W;
   localparam int unsigned BIT_IDX_W = $clog2(VEC_W);
 
   localparam int unsigned MEMS = elver_pkg::MT_MEMS;
