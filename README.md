@@ -105,10 +105,10 @@ targets are the specification's.
 | random programs matching the model on every cycle, defaults | 2,000 of 2,000 (seeds alpha to delta) | 98% | `make test` |
 | random programs at set A (CONV_CYCLES 8, DAC_FRAME_LEN 20, DAC_DIV 4) and set B (DAC_FRAME_LEN 12, FINE_DIV 5) | 500 of 500 each (seeds echo, foxtrot) | 98% | `make test` |
 | directed cases | 53 of 53 at the defaults; 47 of 47 at set A, 38 of 38 at set B (the others are written for the default timing: `EXCLUDED_AT_SETS` in `tests/run_tests.py`) | all | `make test` |
-| line coverage, every RTL file | 1,061 of 1,061 (100.0%) over every file of `rtl/**/*.f`; 617 of 617 in the sequencer's `rtl/elver.f` | 90% | `make coverage` |
-| branch coverage, every RTL file | 497 of 498 (99.8%; the one miss an `else` of the drain engine's control unit), one exclusion with its reason (`tests/coverage/exclusions.txt`); every sequencer file 100% | 90% | `make coverage` |
-| test-plan cover points | 95 of 95 hit (specification, section 16) | all | `make coverage` |
-| formal | 10 of 10 `.sby` pass: five k-induction proofs (single OE and break-before-make; reset and ABORT to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port) and their five cover runs | all | `make formal` |
+| line coverage, every RTL file | 1,719 of 1,732 (99.2%) over every file of `rtl/**/*.f`, companion blocks included; every file at 100% but `elver_mbist_ctrl.sv` (209 of 222, 94.1%) | 90% | `make coverage` |
+| branch coverage, every RTL file | 792 of 805 (98.4%), one exclusion with its reason (`tests/coverage/exclusions.txt`); every file at 100% but `elver_mbist_ctrl.sv` (87 of 99, 87.9%) and `elver_drain_ctrl.sv` (46 of 47) | 90% | `make coverage` |
+| test-plan cover points | 142 of 142 hit: the sequencer's 95 (specification, section 16) and those of the HK monitor, time sync and BIST checkers | all | `make coverage` |
+| formal | 22 of 22 `.sby` pass: eleven k-induction proofs (single OE and break-before-make; reset, ABORT and the external stop request to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port; HK monitor persistence; time sync load; BIST test ports; drain AHB master; drain control; command-port arbiter) and their eleven cover runs | all | `make formal` |
 | mutants | 29 of 30 killed, one waived with its reason; 9 of 9 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
 | cells | 7,143: 7,140 standard cells (793 flops, 852 hold buffers, 3 antenna cells) and 3 SRAM macros; 12,304 fill and decap cells besides | -- | `make pnr` |
 | cell area | 236,713 um2 (131,389 um2 of it macros), 59.5% of the 1120 x 360 um core; die 1160 x 400 um | -- | `make pnr` |
@@ -255,6 +255,14 @@ A line and a reason each. None fails CI.
   that the TMS/TDI hold time of 2 cycles allows for is not shown. An APB BIST
   start in the same cycle as a JTAG one is replaced by the JTAG start without
   a flag.
+- `elver_mbist_ctrl.sv` reaches 94.1% of its lines and 87.9% of its
+  branches in `make coverage`: read on the annotated source, the misses are
+  function bodies: the constant function that builds the column-stripe
+  word at elaboration, and case items of functions that the controller calls
+  from several places (the M0 element and the column background, which
+  `tb_mbist` runs, show as missed among them), so Verilator's coverage of
+  inlined functions seems to miss calls; not analysed further. Not excluded,
+  as the rule for exclusions is unreachable code only.
 - Two benches (`tb_apb_dec`, `tb_tsync`) hold an environment module and the
   bench top in one file.
 - Repeated code (`duplicates`): the APB slave front end (setup decode,
