@@ -109,7 +109,7 @@ targets are the specification's.
 | branch coverage, every RTL file | 792 of 805 (98.4%), one exclusion with its reason (`tests/coverage/exclusions.txt`); every file at 100% but `elver_mbist_ctrl.sv` (87 of 99, 87.9%) and `elver_drain_ctrl.sv` (46 of 47) | 90% | `make coverage` |
 | test-plan cover points | 142 of 142 hit: the sequencer's 95 (specification, section 16) and those of the HK monitor, time sync and BIST checkers | all | `make coverage` |
 | formal | 22 of 22 `.sby` pass: eleven k-induction proofs (single OE and break-before-make; reset, ABORT and the external stop request to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port; HK monitor persistence; time sync load; BIST test ports; drain AHB master; drain control; command-port arbiter) and their eleven cover runs | all | `make formal` |
-| mutants | 29 of 30 killed, one waived with its reason; 9 of 9 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
+| mutants | 29 of 30 killed, one waived with its reason; 13 of 13 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
 | cells | 7,143: 7,140 standard cells (793 flops, 852 hold buffers, 3 antenna cells) and 3 SRAM macros; 12,304 fill and decap cells besides | -- | `make pnr` |
 | cell area | 236,713 um2 (131,389 um2 of it macros), 59.5% of the 1120 x 360 um core; die 1160 x 400 um | -- | `make pnr` |
 | setup WNS, slow / fast corner, 20.345 ns, 20% of the period as I/O delay on every port | +7.014 ns / +14.754 ns | >= 0 | `make pnr` |
@@ -163,7 +163,20 @@ system-top scenario of `tb_sys` (`tests/tb/README.md`: drain, JTAG,
 cross-transport ABORT, core hooks, HK monitor, time sync, memory BIST, all
 against the C model on every cycle) run in `make test`.
 
-@@CI@@
+## CI time
+
+| run | lint | test | elab | coverage | formal | mutants | total | target |
+|---|---|---|---|---|---|---|---|---|
+| `.ci/run`, 8 cores, clean clone, empty HOME | 8 s | 339 s | 3 s | 363 s | 85 s | 726 s | 25 min 24 s | 30 min |
+| `taskset -c 0,1 .ci/run`, 2 cores, clean clone | 7 s | 1,127 s | 4 s | 1,088 s | 98 s | not measured | over 38 min 44 s before `make mutants` | under 1 hour |
+
+The eight-core run is of the landed tree but for this README; the two-core
+run is of the tree before the last change to the demo table (two error
+limits), and was stopped at the start of `make mutants` to free the machine
+for the eight-core run; the six-core `make mutants` of an
+earlier run on the same machine took 980 s, so on two cores it would take
+about three times that, and the whole run about 1 h 25 min: the one-hour
+target is missed (known issues).
 
 ## Known issues
 
@@ -270,6 +283,12 @@ A line and a reason each. None fails CI.
   (drain engine, HK monitor, time sync, BIST) rather than as one shared
   unit; the unit benches repeat their APB drivers, AHB and clock helpers, and
   the formal harnesses repeat reset and stimulus set-up. Not factored.
+- CI on two cores takes longer than the hour the target allows: 38 min 44 s
+  up to and including `make formal`, and `make mutants` (about 16 minutes on
+  six cores) was not measured there (section "CI time"). Most of the time is
+  Verilator builds: the three parameter sets of `tb_top`, the system bench,
+  every unit bench, their coverage builds, and one build per mutant copy.
+  Not reduced yet.
 - The system top has not been placed and routed (`make pnr
   BLOCK=elver_sys_top` was not run), nor any companion top alone; their
   figures are after synthesis and floorplan only. Gate-level simulation of

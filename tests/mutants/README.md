@@ -40,14 +40,9 @@ each copy is built at `-O0` with one make job instead of `-O2`: with many
 copies building at once, compile time dominates and the cases run in under
 a second each.
 
-Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 225 s wall):
-baseline passed; 29 mutants killed, M02 waived; all nine demos fired with
-their messages; exit status 0.
-The drain engine demos were added later and run alone (`run_mutants.py
---only D10 D11 D12 D13 --jobs 2`) with D11 and D12 on the former system-top
-drain bench: baselines passed, all four fired with their messages, exit
-status 0. D11 and D12 now run on the system bench's `drain_b2b` scenario
-(test kind `sys:SCENARIO`); the figures of the whole run are in the README.
+Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 726 s wall):
+baseline passed; 29 mutants killed, M02 waived; all thirteen demos fired
+with their messages; exit status 0.
 
 ## Mutants
 
