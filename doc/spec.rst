@@ -853,6 +853,11 @@ bytes each, with no gap, as long as CS_n stays low.
   right after byte 1 has already loaded byte 2, so it takes the head and
   rewinds it: the FIFO is left as it was. A frame that ends right after a
   record's last byte has committed it and taken (then rewinds) the next.
+* A flush (``flush`` high: a CLEAR_FIFO, or a cycle of memory test, section
+  17) removes the taken record with the rest of the FIFO: it is neither
+  committed nor rewound later, and a take in the flush cycle holds nothing.
+  The bytes already latched still go out, so the record in progress is sent
+  whole; the next record is the head at its first byte, or all zero.
 
 ``cap_avail_o`` is high when the FIFO level is non-zero; it follows the level
 on the same edge.

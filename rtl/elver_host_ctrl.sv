@@ -335,11 +335,9 @@ module elver_host_ctrl
     if (!rst_ni) begin
       tx_index_q <= TX_IDX_FIRST;
       rec_pos_q  <= REC_POS_FIRST;
-      taken_q    <= 1'b0;
     end else if (frame_done) begin
       tx_index_q <= TX_IDX_FIRST;
       rec_pos_q  <= REC_POS_FIRST;
-      taken_q    <= 1'b0;
     end else if (cmd.tx_load) begin
       if (!tx_data_phase) begin
         tx_index_q <= tx_index + TX_IDX_W'(1);
@@ -347,9 +345,19 @@ module elver_host_ctrl
       if (tx_data_phase && stream_q) begin
         rec_pos_q <= (rec_pos_q == REC_POS_LAST) ? REC_POS_FIRST : rec_pos_q + REC_POS_W'(1);
       end
-      if (rec_first) begin
-        taken_q <= capr.head_valid;
-      end
+    end
+  end
+
+  // A flush (CLEAR_FIFO or a memory test) removes every taken record: the
+  // record held is dropped, never committed or rewound, and a take in the
+  // flush cycle holds nothing. Its bytes already latched still go out.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      taken_q <= 1'b0;
+    end else if (frame_done || capr.flush) begin
+      taken_q <= 1'b0;
+    end else if (rec_load) begin
+      taken_q <= capr.head_valid;
     end
   end
 
