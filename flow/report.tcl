@@ -113,6 +113,34 @@ foreach scene {slow fast} {
   }
 }
 
+# Hold at the ports: the worst hold slack of the paths from every input but
+# the clock, from rst_ni alone (its reset gate in front of every flop) and to
+# every output, per corner, with the minimum port delays of the SDC. A port
+# group without a timed hold path cannot be reported and fails.
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+foreach scene {slow fast} {
+  foreach {label from_to ports} [list "inputs" -from $data_inputs "rst_ni" -from [get_ports rst_ni] \
+      "outputs" -to [all_outputs]] {
+    set paths [find_timing_paths -path_delay min -scenes $scene $from_to $ports -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts "elver report error: no hold path $from_to $label at the $scene corner"
+      exit 1
+    }
+    set slack [[lindex $paths 0] slack]
+    puts "port hold WNS, $label, $scene corner: [elver_ns $slack] ns"
+    if { $slack < 0 } {
+      lappend elver_problems "hold slack [elver_ns $slack] ns $from_to $label at the $scene corner"
+    }
+  }
+}
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [string match "hold*" [$inst getName]] } {
+    incr hold_buffers
+  }
+}
+puts "hold buffers (instances named hold* by the flow's hold repair): $hold_buffers"
+
 # The no-bubble fetch: program RAM read data through predecode to its own
 # read address, in the blocks that hold the sequencer core (ELVER_FETCH_PATH
 # from the block's flow settings; a block without the core has no such path).
@@ -197,6 +225,8 @@ puts "--- worst setup path, slow corner"
 report_checks -path_delay max -scenes slow -digits 3
 puts "--- worst hold path, fast corner"
 report_checks -path_delay min -scenes fast -digits 3
+puts "--- worst hold path from rst_ni, fast corner"
+report_checks -path_delay min -scenes fast -from [get_ports rst_ni] -digits 3
 
 if { [llength $elver_problems] } {
   foreach problem $elver_problems {
