@@ -778,7 +778,10 @@ static void host_edge(model_t *m, const cmd_port_t *cp, int trig, int adc_data) 
   }
 
   /* ---------------- capture FIFO on the edge. Memory test holds it empty as
-   * a CLEAR_FIFO in every cycle; a clear also drops the streamer's take. */
+   * a CLEAR_FIFO in every cycle (section 17). A clear removes the streamer's
+   * taken record with the rest: no commit or rewind of it later, and a take
+   * of this cycle holds nothing, though its latched record still goes out
+   * (section 12, "Streaming"). */
   if (mem_test) clr_fifo = 1;
   if (clr_fifo) m->stream_taken = 0;
   if (clr_flags) {

@@ -89,9 +89,17 @@ int elver_model_step_cmd(int rst_n, int frame_start, int tx_load, int rx_valid, 
  *    ends the wait in the cycle after the edge and sets LATE on the next.
  *  - mem_test: memory test (either memory's test_mode high). RUN,
  *    WRITE_WORD and READ_WORD are refused with BUSY, RUN also in the two
- *    cycles after memory test; the FIFO is cleared on every such edge (OVERFLOW and
- *    the dropped count kept, a push discarded, a streamed take forgotten);
- *    every program word counts as unwritten afterwards. */
+ *    cycles after memory test; the FIFO is cleared on every such edge as by
+ *    a CLEAR_FIFO (OVERFLOW and the dropped count kept, a push discarded);
+ *    every program word counts as unwritten afterwards. A STREAM frame open
+ *    across the test: the record it has taken is flushed, neither committed
+ *    nor rewound later, and a take in a test cycle holds nothing; the record
+ *    already latched is still sent whole, and each later record is the head
+ *    at its first byte, or all zero (section 12, "Streaming").
+ * The model has no drain engine and no owner switch (section 8): the host
+ * streamer always owns the FIFO, as in elver_top. With a drain engine on the
+ * read side, the model's streamed records, level and cap_avail do not
+ * describe the design. */
 void elver_model_set_hooks(int ext_stop, int tload, int tload_coarse, int tload_fine,
                            int mem_test);
 

@@ -1533,6 +1533,230 @@ static void test_hook_mem_test(void) {
   check(ok, "mem test: program written after the test runs to DONE");
 }
 
+/* ------------------------------------ memory test against a STREAM frame */
+
+/* Memory test while a STREAM frame runs (sections 8, 12 "Streaming" and 17):
+ * a flush removes the taken record with the rest of the FIFO; it is neither
+ * committed nor rewound later, a take in the flush cycle holds nothing, the
+ * bytes already latched still go out (the record in progress is sent whole)
+ * and each later record is the head at its first byte, or all zero. The
+ * FIFO's contents are the pushes it accepted, in order (section 8: the first
+ * 64 of a burst with no commit, the rest dropped); each record is sent as
+ * tag and flags, then the payload MSB first (section 8, record format). */
+
+/* Frame offsets of cframe: byte j (j >= 1) is loaded at the step s0 + 14j - 1
+ * after the frame start step s0; the frame end of an nbytes frame is at
+ * s0 + 14 nbytes + 6. */
+static long mts_load_off(int j) { return j == 0 ? 0 : 14L * j - 1; }
+static long mts_end_off(int nbytes) { return 14L * nbytes + 6; }
+
+/* Bus value that changes on every step, so that every sample differs. */
+static void cidle_ramp(int n) {
+  while (n-- > 0) {
+    g_adc = (int)((g_cyc * 3 + 1) & 0x3FFF);
+    cstep();
+  }
+}
+
+/* The five bytes of the record of push i as the FIFO sends it: VALID set,
+ * DROPPED clear (no record was dropped just before any of those checked). */
+static void mts_rec(int i, uint8_t *out) {
+  uint32_t p = (uint32_t)g_push[i].payload;
+  out[0] = (uint8_t)((g_push[i].tag << 4) | 0x08);
+  out[1] = (uint8_t)(p >> 24);
+  out[2] = (uint8_t)(p >> 16);
+  out[3] = (uint8_t)(p >> 8);
+  out[4] = (uint8_t)p;
+}
+
+/* rx[at .. at+n-1] are the first n bytes of the record of push i. */
+static void mts_check_rec(const char *name, const uint8_t *rx, int at, int i, int n, const char *what) {
+  uint8_t want[5];
+  char msg[160];
+  int b, ok = 1;
+  mts_rec(i, want);
+  for (b = 0; b < n; b++) ok &= rx[at + b] == want[b];
+  if (!ok) {
+    printf("  %s: bytes %d..%d:", name, at, at + n - 1);
+    for (b = 0; b < n; b++) printf(" %02x/%02x", rx[at + b], want[b]);
+    printf(" (got/expected)\n");
+  }
+  snprintf(msg, sizeof msg, "%s: %s", name, what);
+  check(ok, msg);
+}
+
+static void mts_check_zero(const char *name, const uint8_t *rx, int from, int to, const char *what) {
+  char msg[160];
+  int b, ok = 1;
+  for (b = from; b <= to; b++) ok &= rx[b] == 0;
+  snprintf(msg, sizeof msg, "%s: %s", name, what);
+  check(ok, msg);
+}
+
+/* A full FIFO of distinct records: LOOP 9 { SEL CH0; SAMPLE; ... SEL CH7;
+ * SAMPLE }; HALT pushes 72 records with tags 0..7 in turn; the first 64 are
+ * accepted, 8 dropped: level 64, OVERFLOW, dropped count 8 (section 8). */
+static void mts_setup(const char *name) {
+  uint8_t st[10];
+  char msg[160];
+  int i, ok = 1;
+  elver_model_init(16, 16, 2, 750);
+  hooks_clear();
+  creset();
+  cwrite(0, 0xD10009); /* LOOP k = 17, n = 9 */
+  for (i = 0; i < 8; i++) {
+    cwrite(1 + 2 * i, 0x400000u | (uint32_t)i); /* SEL CHi */
+    cwrite(2 + 2 * i, 0x500000);                /* SAMPLE */
+  }
+  cwrite(17, 0xA00000); /* ENDLOOP */
+  cwrite(18, 0x900000); /* HALT */
+  g_npush = 0;
+  ccmd1(0x30);
+  cidle_ramp(1400);
+  for (i = 0; i < 72 && i < g_npush; i++) ok &= g_push[i].tag == i % 8 && g_push[i].pair == 0;
+  snprintf(msg, sizeof msg, "%s: setup pushes 72 records, tags CH0..CH7 in turn", name);
+  check(ok && g_npush == 72, msg);
+  cstatus(st);
+  snprintf(msg, sizeof msg, "%s: setup DONE, level 64, OVERFLOW, dropped count 8", name);
+  check(st[0] == 2 && st[4] == 64 && st[3] == 0x08 && st[5] == 0 && st[6] == 8, msg);
+}
+
+/* One STREAM frame of nbytes bytes (rx gets nbytes + 1 bytes); memory test
+ * from the step s0 + from_off for len steps, s0 the frame's start step.
+ * Checks cap_avail: high in the first test cycle, low from the edge after it
+ * to the end of the frame and of the test (nothing can be pushed: the
+ * program ended before the test, section 17). */
+static void mts_stream(const char *name, uint8_t *rx, int nbytes, long from_off, long len) {
+  uint8_t tx[64];
+  char msg[160];
+  long s0 = g_cyc, from, k;
+  int ok = 1;
+  memset(tx, 0, sizeof tx);
+  tx[0] = 0x50;
+  from = s0 + from_off;
+  g_h_mtest_from = from;
+  g_h_mtest_to = from + len;
+  cframe(tx, nbytes, rx, 0);
+  while (g_cyc < g_h_mtest_to + 5) cstep();
+  for (k = from; k < g_cyc; k++) ok &= !cpin(k, ELVER_PIN_CAP_AVAIL);
+  snprintf(msg, sizeof msg, "%s: cap_avail high in the first test cycle, low from its edge on", name);
+  check(cpin(from - 1, ELVER_PIN_CAP_AVAIL) && ok, msg);
+  hooks_clear();
+}
+
+/* After the test: level 0 with OVERFLOW and the dropped count kept; the next
+ * stream is all zero (no flushed record is rewound or repeated); a program
+ * loaded after the test (every word unwritten, section 17) pushes HK0..HK3
+ * samples and a TSTAMP pair, and a stream sends exactly those six, the first
+ * without DROPPED (the flush cleared the mark), then all zero. */
+static void mts_after(const char *name) {
+  static const uint32_t prog[] = {0x400008, 0x500000, 0x400009, 0x500000, 0x40000A,
+                                  0x500000, 0x40000B, 0x500000, 0x900001, 0x900000};
+  uint8_t st[10], rx[64], tx[64];
+  char msg[160];
+  int i, base, ok = 1;
+  cstatus(st);
+  snprintf(msg, sizeof msg, "%s: after the test DONE, level 0, OVERFLOW and dropped count 8 kept", name);
+  check(st[0] == 2 && st[4] == 0 && st[3] == 0x08 && st[5] == 0 && st[6] == 8, msg);
+  memset(tx, 0, sizeof tx);
+  tx[0] = 0x50;
+  cframe(tx, 12, rx, 0);
+  mts_check_zero(name, rx, 2, 12, "next stream all zero: nothing rewound, no flushed record again");
+  for (i = 0; i < 10; i++) cwrite(i, prog[i]);
+  base = g_npush;
+  ccmd1(0x30);
+  cidle_ramp(200);
+  for (i = 0; i < 6 && base + i < g_npush; i++)
+    ok &= g_push[base + i].tag == 8 + i && g_push[base + i].pair == (i < 4 ? 0 : i - 3);
+  snprintf(msg, sizeof msg, "%s: program after the test pushes HK0..HK3 and a TSTAMP pair", name);
+  check(ok && g_npush - base == 6, msg);
+  if (g_npush - base != 6) return;
+  cframe(tx, 42, rx, 0);
+  for (i = 0; i < 6; i++) mts_check_rec(name, rx, 2 + 5 * i, base + i, 5, "later stream: the records pushed after the test, in order");
+  mts_check_zero(name, rx, 32, 42, "later stream: then all zero");
+  cstatus(st);
+  snprintf(msg, sizeof msg, "%s: later stream committed every record, dropped count 8 kept", name);
+  check(st[4] == 0 && st[3] == 0x08 && st[6] == 8, msg);
+}
+
+/* Each case runs with a test of len cycles: a short one, over before the next
+ * record boundary of the frame (a take kept across the flush would commit or
+ * rewind there, in a cycle that is not a flush), and one that lasts over the
+ * loads of later first bytes while the frame goes on sending.
+ *
+ * (a) Take in the flush cycle: the first test cycle is the cycle that loads
+ * the frame's first record byte (byte 2). The head is latched and sent whole,
+ * but not held: nothing is committed at byte 7, which finds the FIFO empty. */
+static void test_mtest_stream_take(long len) {
+  char name[64];
+  uint8_t rx[64];
+  snprintf(name, sizeof name, "mtest stream take, %ld-cycle test", len);
+  mts_setup(name);
+  mts_stream(name, rx, 27, mts_load_off(2), len);
+  mts_check_rec(name, rx, 2, 0, 5, "the head taken in the flush cycle is sent whole");
+  mts_check_zero(name, rx, 7, 27, "every later record of the frame all zero");
+  mts_after(name);
+}
+
+/* (b) A record held mid-record: the test starts between the loads of bytes
+ * 9 and 10 (record 1 taken at byte 7, record 0 committed there); record 1 is
+ * sent whole, and byte 12 commits nothing and takes nothing. */
+static void test_mtest_stream_held(long len) {
+  char name[64];
+  uint8_t rx[64];
+  snprintf(name, sizeof name, "mtest stream held, %ld-cycle test", len);
+  mts_setup(name);
+  mts_stream(name, rx, 27, mts_load_off(9) + 6, len);
+  mts_check_rec(name, rx, 2, 0, 5, "record 0 sent");
+  mts_check_rec(name, rx, 7, 1, 5, "record 1, in progress at the flush, sent whole");
+  mts_check_zero(name, rx, 12, 27, "every later record of the frame all zero");
+  mts_after(name);
+}
+
+/* (c) Commit in the flush cycle: the first test cycle loads byte 12, which
+ * commits record 1 and takes record 2; record 2 is sent whole, not held. */
+static void test_mtest_stream_commit(long len) {
+  char name[64];
+  uint8_t rx[64];
+  snprintf(name, sizeof name, "mtest stream commit, %ld-cycle test", len);
+  mts_setup(name);
+  mts_stream(name, rx, 27, mts_load_off(12), len);
+  mts_check_rec(name, rx, 2, 0, 5, "record 0 sent");
+  mts_check_rec(name, rx, 7, 1, 5, "record 1 sent");
+  mts_check_rec(name, rx, 12, 2, 5, "record 2, taken in the flush cycle, sent whole");
+  mts_check_zero(name, rx, 17, 27, "every later record of the frame all zero");
+  mts_after(name);
+}
+
+/* (d) Rewind in the flush cycle: a frame of 10 bytes ends with record 1 taken
+ * (bytes 7..10 loaded); the frame end is the first test cycle. Record 1 is
+ * neither committed nor rewound: the next stream does not send it again. */
+static void test_mtest_stream_rewind(long len) {
+  char name[64];
+  uint8_t rx[64];
+  snprintf(name, sizeof name, "mtest stream rewind, %ld-cycle test", len);
+  mts_setup(name);
+  mts_stream(name, rx, 10, mts_end_off(10), len);
+  mts_check_rec(name, rx, 2, 0, 5, "record 0 sent");
+  mts_check_rec(name, rx, 7, 1, 4, "record 1 loaded up to its fourth byte");
+  mts_after(name);
+}
+
+/* (d) after a commit: a frame of 12 bytes ends right after record 1's last
+ * byte, so byte 12 has committed record 1 and taken record 2; the frame end,
+ * which would rewind record 2, is the first test cycle. */
+static void test_mtest_stream_rewind_next(long len) {
+  char name[64];
+  uint8_t rx[64];
+  snprintf(name, sizeof name, "mtest stream rewind next, %ld-cycle test", len);
+  mts_setup(name);
+  mts_stream(name, rx, 12, mts_end_off(12), len);
+  mts_check_rec(name, rx, 2, 0, 5, "record 0 sent");
+  mts_check_rec(name, rx, 7, 1, 5, "record 1 sent");
+  mts_check_rec(name, rx, 12, 2, 1, "record 2's first byte loaded");
+  mts_after(name);
+}
+
 /* Parameters outside the specification's ranges abort elver_model_init. */
 static int init_aborts(int conv, int len, int div, int fine_div) {
   pid_t pid;
@@ -1615,6 +1839,18 @@ int main(void) {
   test_hook_ext_stop();
   test_hook_tload();
   test_hook_mem_test();
+  /* a test that ends before the next record boundary, then one that lasts
+   * over the loads of later first bytes */
+  test_mtest_stream_take(1);
+  test_mtest_stream_take(100);
+  test_mtest_stream_held(3);
+  test_mtest_stream_held(60);
+  test_mtest_stream_commit(1);
+  test_mtest_stream_commit(100);
+  test_mtest_stream_rewind(1);
+  test_mtest_stream_rewind(50);
+  test_mtest_stream_rewind_next(1);
+  test_mtest_stream_rewind_next(50);
   test_init_ranges();
   printf("%d passed, %d failed (%ld steps)\n", g_pass, g_fail, g_cyc);
   return g_fail ? 1 : 0;
