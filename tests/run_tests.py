@@ -139,6 +139,7 @@ def model_selftest():
     if not os.path.exists(source):
         report("model_selftest", False, "tests/model/model_selftest.c is missing")
         return
+    os.makedirs(BUILD, exist_ok=True)
     exe = os.path.join(BUILD, "model_selftest")
     cmd = ["gcc", "-O2", "-std=c11", "-I" + os.path.join(ROOT, "tests", "model"), source,
            os.path.join(ROOT, "tests", "model", "elver_model.c"), "-o", exe]
