@@ -1,4 +1,4 @@
-# Host port behind free SPI pins: no program access while running, no byte and no command from a CS release mid-byte; k-induction.
+# Host port behind free SPI pins and a free memory test: no program access while running, no byte and no command from a CS release mid-byte, commit and rewind only of a held record; k-induction.
 [options]
 mode prove
 timeout 120

@@ -1,11 +1,13 @@
-# Cover run of the host port harness: CS release mid-byte, a byte after it, program write, refused write, RUN, refused RUN.
+# Cover run of the host port harness: CS release mid-byte, a byte after it, program write, refused write, RUN, refused RUN, a memory test while a record is held and a take after it.
 [options]
 mode cover
 timeout 150
-# The longest cover, a WRITE_WORD refused while running, needs a RUN frame
-# and a five-byte frame at two cycles a bit: over 100 steps. Every cover here
-# stays reachable at any later step, so the solver starts at step 108.
-skip 108
+# The longest cover, a take in a STREAM frame after a memory test removed
+# the record held, needs the command byte and byte 1 (the first take), then
+# a whole five-byte record at two cycles a bit: step 114. Every cover here
+# stays reachable at any later step (idle cycles first), so the solver
+# starts at step 114.
+skip 114
 depth 116
 
 [engines]

@@ -1,7 +1,9 @@
-// Formal harness: host port behind free SPI pins. No program access reaches
-// the fetch unit while running or in a RUN cycle; a CS release mid-byte
-// delivers no byte and starts no command; every command acts only when its
-// last byte is complete, within one frame.
+// Formal harness: host port behind free SPI pins and a free memory test. No
+// program access reaches the fetch unit while running, under memory test or
+// in a RUN cycle; a CS release mid-byte delivers no byte and starts no
+// command; every command acts only when its last byte is complete, within one
+// frame; the streamer commits or rewinds only a record it holds, and a flush
+// leaves it none.
 module elver_host_fv
   import elver_pkg::*;
 (
@@ -27,7 +29,10 @@ module elver_host_fv
     input logic   [           6:0] capr_level,
     input logic                    capr_overflow,
     input logic   [   COUNT_W-1:0] capr_dropped_count,
-    input logic                    capr_pending
+    input logic                    capr_pending,
+    // A memory test in this cycle (specification, section 17): the FIFO's
+    // flush and the core's memory test, as elver_core wires them.
+    input logic                    mem_test_i
 );
 
   localparam int unsigned BYTE_W = 8;
@@ -66,7 +71,7 @@ module elver_host_fv
   assign time_bus.coarse        = time_coarse;
   assign time_bus.fine          = time_fine;
   assign time_bus.presc         = time_presc;
-  // No time-load port and no memory test here.
+  // No time-load port here.
   assign time_bus.port_loaded   = 1'b0;
   assign capr_bus.head_valid    = capr_head_valid;
   assign capr_bus.head_record   = capr_head_record;
@@ -74,7 +79,9 @@ module elver_host_fv
   assign capr_bus.overflow      = capr_overflow;
   assign capr_bus.dropped_count = capr_dropped_count;
   assign capr_bus.pending       = capr_pending;
-  assign capr_bus.flush         = capr_bus.clear_fifo;
+  // The FIFO is cleared by CLEAR_FIFO or by a memory test in any cycle
+  // (section 17: the FIFO is held empty as by a CLEAR_FIFO).
+  assign capr_bus.flush         = capr_bus.clear_fifo || mem_test_i;
   assign instr_bus.valid        = instr_valid;
   assign instr_bus.instr        = instr_word;
   assign adc_bus.cur_src        = adc_cur_src;
@@ -122,7 +129,7 @@ module elver_host_fv
       .rst_ni      (rst_ni),
       .trig_i      (trig_i),
       .ext_stop_i  (1'b0),
-      .mem_test_i  (1'b0),
+      .mem_test_i  (mem_test_i),
       .instr       (instr_bus.exec),
       .ctrl        (ctrl_bus.core),
       .adc         (adc_bus.ctrl),
@@ -234,6 +241,10 @@ module elver_host_fv
   logic write_go;
   logic read_go;
   assign running = ctrl_bus.state == ST_RUNNING;
+  // Section 12: under memory test RUN, WRITE_WORD and READ_WORD are refused
+  // exactly as while running.
+  logic prog_blocked;
+  assign prog_blocked = running || mem_test_i;
   assign cmd_byte = cmd_bus.rx_valid && (index_q == '0);
   assign run_act = cmd_byte && (cmd_bus.rx_byte == CMD_RUN);
   assign abort_act = cmd_byte && (cmd_bus.rx_byte == CMD_ABORT);
@@ -242,9 +253,10 @@ module elver_host_fv
   assign write_act = cmd_bus.rx_valid && (index_q == INDEX_WRITE_ACT) && (cmd_q == CMD_WRITE_WORD);
   assign read_act = cmd_bus.rx_valid && (index_q == INDEX_ADDR) && (cmd_q == CMD_READ_WORD);
   assign time_act = cmd_bus.rx_valid && (index_q == INDEX_TIME_ACT) && (cmd_q == CMD_LOAD_TIME);
-  // Refused while running; an address of 64 or more is refused too.
-  assign write_go = write_act && !running && (32'(addr_q) < PROG_DEPTH);
-  assign read_go = read_act && !running && (32'(cmd_bus.rx_byte) < PROG_DEPTH);
+  // Refused while running or under memory test; an address of 64 or more is
+  // refused too.
+  assign write_go = write_act && !prog_blocked && (32'(addr_q) < PROG_DEPTH);
+  assign read_go = read_act && !prog_blocked && (32'(cmd_bus.rx_byte) < PROG_DEPTH);
 
   logic write_go_q;
   logic read_go_q;
@@ -275,6 +287,40 @@ module elver_host_fv
       quiet_q <= '0;
     end else if (quiet_q != '1) begin
       quiet_q <= quiet_q + QUIET_W'(1);
+    end
+  end
+
+  // ------------------------------------------------ read-side reference
+  // Section 12 (Streaming), with sections 8 and 17: the streamer holds at
+  // most one taken record. A take of a valid head outside a flush holds it;
+  // its commit, or the rewind when the frame ends, releases it; a flush
+  // (CLEAR_FIFO or a cycle of memory test) removes it, and a take in a flush
+  // cycle holds nothing. A rewind wins over a take of its cycle (read rules
+  // of the capture read port).
+  logic flush;
+  logic take_held;
+  logic held_q;
+  assign flush     = capr_bus.flush;
+  assign take_held = capr_bus.take && capr_head_valid && !flush;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush || capr_bus.rewind) begin
+      held_q <= 1'b0;
+    end else if (take_held) begin
+      held_q <= 1'b1;
+    end else if (capr_bus.commit) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  // A flush that removed a held record, until the frame ends: the cover of a
+  // take after it in the same STREAM frame.
+  logic flushed_held_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || frame_done) begin
+      flushed_held_q <= 1'b0;
+    end else if (flush && held_q) begin
+      flushed_held_q <= 1'b1;
     end
   end
 
@@ -316,13 +362,20 @@ module elver_host_fv
       a_release_at_boundary : assert (cmd_bus.frame_end == (cs_rise && (bits_q == '0)));
       a_no_byte_after_release : assert (!(released_q && cmd_bus.rx_valid));
       // Every command acts only on its complete last byte, in one frame.
-      a_run_whole : assert (ctrl_bus.run == (run_act && ctrl_bus.run_ok));
+      a_run_whole : assert (ctrl_bus.run == (run_act && ctrl_bus.run_ok && !mem_test_i));
       a_abort_whole : assert (ctrl_bus.abort == abort_act);
       a_clear_flags_whole : assert (ctrl_bus.clear_flags == clear_flags_act);
       a_clear_fifo_whole : assert (capr_bus.clear_fifo == clear_fifo_act);
       a_time_whole : assert (time_bus.load == time_act);
       a_write_whole : assert (prog_bus.wr_en == write_go_q);
       a_read_whole : assert (prog_bus.rd_req == read_go_q);
+      // Read side: a commit or a rewind only of a record held, taken outside
+      // a flush; one record held at a time; a frame that ends holding one
+      // rewinds it (in a flush cycle the flush has removed it already).
+      a_commit_held : assert (!capr_bus.commit || held_q);
+      a_rewind_held : assert (!capr_bus.rewind || held_q);
+      a_take_one_held : assert (!(take_held && held_q && !capr_bus.commit));
+      a_rewind_at_end : assert (!(frame_done && held_q && !flush) || capr_bus.rewind);
       // Invariants that make the proof inductive: the unit's bit count,
       // edge flops and frame decoding agree with the references.
       a_released_cs_high : assert (!released_q || (cs_n_prev_q && !byte_done_q));
@@ -335,6 +388,7 @@ module elver_host_fv
       a_ref_pend_read : assert (pend_read == u_host_ctrl.pend_read_q);
       a_ref_write_addr : assert (!pend_write || (pay_addr == addr_q));
       a_ref_pend_time : assert (pend_time == u_host_ctrl.pend_time_q);
+      a_ref_taken : assert (held_q == u_host_ctrl.taken_q);
       // Reachability of the antecedents, for the cover task.
       c_release_mid_byte : cover (cmd_bus.frame_error && (bits_q == 3'd7));
       c_release_then_byte :
@@ -343,6 +397,8 @@ module elver_host_fv
       c_write_refused : cover (write_act && running);
       c_run : cover (ctrl_bus.run);
       c_run_refused : cover (run_act && !ctrl_bus.run_ok);
+      c_flush_held : cover (mem_test_i && !capr_bus.clear_fifo && held_q);
+      c_take_after_flush : cover (take_held && flushed_held_q);
     end
   end
 
