@@ -1,20 +1,29 @@
 // Formal harness: capture FIFO pointer order, occupancy bound, whole TSTAMP
-// pairs and no record lost without OVERFLOW and the dropped count, around
-// elver_cap_fifo with a free reader and a push side shaped like exec's.
+// pairs, no record lost without OVERFLOW and the dropped count, and a flush
+// (CLEAR_FIFO or memory test) that leaves nothing taken, around
+// elver_cap_fifo with a free reader, a free memory test and a push side
+// shaped like exec's.
 module elver_cap_fifo_fv
   import elver_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 push_req,
-    input logic                 pair_req,
-    input logic [    TAG_W-1:0] push_tag,
-    input logic [PAYLOAD_W-1:0] push_payload,
-    input logic                 take,
-    input logic                 commit,
-    input logic                 rewind,
-    input logic                 clear_fifo,
-    input logic                 clear_flags
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  push_req,
+    input logic                  pair_req,
+    input logic [     TAG_W-1:0] push_tag,
+    input logic [ PAYLOAD_W-1:0] push_payload,
+    input logic                  take,
+    input logic                  commit,
+    input logic                  rewind,
+    input logic                  clear_fifo,
+    input logic                  clear_flags,
+    // Memory test of either memory, and the capture memory's test port.
+    input logic                  prog_test_mode,
+    input logic                  cap_test_mode,
+    input logic                  test_we,
+    input logic [    CAP_AW-1:0] test_waddr,
+    input logic [CAP_PHYS_W-1:0] test_wdata,
+    input logic [    CAP_AW-1:0] test_raddr
 );
 
   localparam int unsigned ADDR_W = $clog2(CAP_DEPTH);
@@ -57,19 +66,28 @@ module elver_cap_fifo_fv
 
   // Outputs that no property here reads; the instance stays complete.
   logic unused_outputs;
-  assign unused_outputs = ^{capr_bus.head_record, capr_bus.flush, cap_avail_o, mtest_bus.rdata};
+  assign unused_outputs = ^{capr_bus.head_record, cap_avail_o, mtest_bus.rdata};
 
   elver_mtest_if #(
       .AW(CAP_AW),
       .DW(CAP_PHYS_W)
   ) mtest_bus ();
 
-  // No memory test here.
-  assign mtest_bus.test_mode = 1'b0;
-  assign mtest_bus.we = 1'b0;
-  assign mtest_bus.waddr = '0;
-  assign mtest_bus.wdata = '0;
-  assign mtest_bus.raddr = '0;
+  // A memory test may run in any cycle (specification, section 17): the
+  // capture memory's test port is free, and the FIFO sees a memory test
+  // while either memory's test mode is high, as elver_core wires it.
+  logic mem_test;
+  assign mem_test = prog_test_mode || cap_test_mode;
+  assign mtest_bus.test_mode = cap_test_mode;
+  assign mtest_bus.we = test_we;
+  assign mtest_bus.waddr = test_waddr;
+  assign mtest_bus.wdata = test_wdata;
+  assign mtest_bus.raddr = test_raddr;
+
+  // The FIFO's clear: CLEAR_FIFO, or a memory test, which holds the FIFO
+  // empty as by a CLEAR_FIFO in every cycle (sections 8 and 17).
+  logic clear;
+  assign clear = clear_fifo || mem_test;
 
   elver_cap_fifo u_cap_fifo (
       .clk_i      (clk_i),
@@ -78,7 +96,7 @@ module elver_cap_fifo_fv
       .capr       (capr_bus.fifo),
       .cap_avail_o(cap_avail_o),
       .mtest      (mtest_bus.ram),
-      .mem_test_i (1'b0)
+      .mem_test_i (mem_test)
   );
 
   // The pointers and the RAM ports, read by hierarchical reference: the
@@ -114,16 +132,17 @@ module elver_cap_fifo_fv
 
   // Ghost dropped count, from section 8: a single record dropped counts one,
   // a pair dropped at its coarse push counts two, a push in the cycle of a
-  // CLEAR_FIFO is discarded and not counted; CLEAR_FLAGS clears first, then
-  // the event of its cycle counts; the count saturates.
+  // clear (CLEAR_FIFO or memory test) is discarded and not counted;
+  // CLEAR_FLAGS clears first, then the event of its cycle counts; the count
+  // saturates. A memory test keeps OVERFLOW and the count.
   logic [COUNT_W-1:0] lost_q;
   logic               any_lost_q;
   logic [COUNT_W-1:0] lost_base;
   logic [  COUNT_W:0] lost_sum;
   logic               lost_single;
   logic               lost_pair;
-  assign lost_single = single_push && !clear_fifo && !stored;
-  assign lost_pair = push_bus.pair_first && !clear_fifo && !stored;
+  assign lost_single = single_push && !clear && !stored;
+  assign lost_pair = push_bus.pair_first && !clear && !stored;
   assign lost_base = clear_flags ? '0 : lost_q;
   assign lost_sum = {1'b0, lost_base} + (lost_pair ? PAIR_LOST : lost_single ? ONE_LOST : '0);
 
@@ -131,6 +150,8 @@ module elver_cap_fifo_fv
   logic pair_stored_q;
   // The RAM read of the last edge hit the address written on that edge.
   logic conflict_q;
+  // The last cycle was a clear.
+  logic clear_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -138,11 +159,13 @@ module elver_cap_fifo_fv
       any_lost_q    <= 1'b0;
       pair_stored_q <= 1'b0;
       conflict_q    <= 1'b0;
+      clear_q       <= 1'b0;
     end else begin
       lost_q        <= lost_sum[COUNT_W] ? COUNT_MAX : lost_sum[COUNT_W-1:0];
       any_lost_q    <= (any_lost_q && !clear_flags) || lost_single || lost_pair;
       pair_stored_q <= push_bus.pair_first && stored;
       conflict_q    <= ram_we && (ram_waddr == ram_raddr);
+      clear_q       <= clear;
     end
   end
 
@@ -169,14 +192,18 @@ module elver_cap_fifo_fv
       // A record is written only into a slot that holds no uncommitted one.
       a_store_free_slot : assert (!stored || (PTR_W'(wr_ptr - cm_ptr_next) < DEPTH_PTR));
       // Acceptance rules of section 8, both ways.
-      a_accept_single :
-      assert (!(single_push && !clear_fifo) || (stored == (level_free < DEPTH_LEVEL)));
+      a_accept_single : assert (!(single_push && !clear) || (stored == (level_free < DEPTH_LEVEL)));
       a_accept_pair :
-      assert (!(push_bus.pair_first && !clear_fifo)
+      assert (!(push_bus.pair_first && !clear)
           || (stored == (level_free <= DEPTH_LEVEL - LEVEL_W'(2))));
       // A TSTAMP pair is stored or dropped whole.
-      a_pair_whole : assert (!(push_bus.pair_second && !clear_fifo) || (stored == pair_stored_q));
-      a_cleared_no_store : assert (!clear_fifo || !stored);
+      a_pair_whole : assert (!(push_bus.pair_second && !clear) || (stored == pair_stored_q));
+      a_cleared_no_store : assert (!clear || !stored);
+      // flush is the FIFO's clear, so that both readers see every taken
+      // record go; after it nothing is stored, taken or at the head.
+      a_flush_clear : assert (capr_bus.flush == clear);
+      a_flush_empties :
+      assert (!clear_q || ((capr_bus.level == '0) && !capr_bus.pending && !capr_bus.head_valid));
       // No record lost without OVERFLOW and the dropped count.
       a_dropped_count : assert (capr_bus.dropped_count == lost_q);
       a_overflow_flag : assert (capr_bus.overflow == any_lost_q);
@@ -190,7 +217,8 @@ module elver_cap_fifo_fv
       c_pair_fits_exactly :
       cover (push_bus.pair_first && stored && (level_free == DEPTH_LEVEL - LEVEL_W'(2)));
       c_push_commit_full : cover (single_push && stored && (capr_bus.level == DEPTH_LEVEL));
-      c_clear_fine_push : cover (push_bus.pair_second && clear_fifo && pair_stored_q);
+      c_clear_fine_push : cover (push_bus.pair_second && clear && pair_stored_q);
+      c_mem_test_taken : cover (mem_test && !clear_fifo && capr_bus.pending);
       c_rewind_taken : cover (rewind && capr_bus.pending && (capr_bus.level > LEVEL_W'(1)));
       c_conflict_read : cover (conflict_q);
     end
