@@ -37,7 +37,7 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 | reset, ABORT and the external stop request to the safe state | `elver_safe_state.sby`, `elver_safe_state_cover.sby`, `elver_safe_state_fv.sv` | `smtbmc yices`, depth 12 | PASS | PASS |
 | capture FIFO | `elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 66 to 70 | PASS | PASS |
 | fetch: loop stack, no fetch bubble | `elver_seq_fetch.sby`, `elver_seq_fetch_cover.sby`, `elver_seq_fetch_fv.sv` | `smtbmc yices`, depth 12; cover depth 14 | PASS | PASS |
-| host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 108 to 116 | PASS | PASS |
+| host port | `elver_host.sby`, `elver_host_cover.sby`, `elver_host_fv.sv` | `smtbmc yices`, depth 12; cover `btor btormc`, steps 114 to 116 | PASS | PASS |
 | time sync driving the time base | `elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv` | `smtbmc yices`, depth 6; cover depth 20 | PASS | PASS |
 | memory BIST test ports | `elver_mbist.sby`, `elver_mbist_cover.sby`, `elver_mbist_fv.sv` | `smtbmc yices`, depth 8; cover `btor btormc`, steps 68 to 72 | PASS | PASS |
 | HK monitor: no alarm before the persistence count, saturating counters | `elver_hkmon.sby`, `elver_hkmon_cover.sby`, `elver_hkmon_fv.sv` | `smtbmc bitwuzla`, depth 8; cover depth 14 | PASS | PASS |
@@ -47,10 +47,11 @@ sby -f -d build/formal/elver_cap_fifo formal/elver_cap_fifo.sby
 
 The FIFO and host port cover runs start checking at a late step (`skip`):
 their deepest covers need a full FIFO (the reset cycle and 64 pushes) or a
-RUN frame followed by a five-byte frame at two cycles a bit, and every cover
-there stays reachable at any later step. Checking the bounds below, where the
-deep covers are unreachable, is slow: the FIFO cover run without `skip`
-(and with `smtbmc`) had not passed step 41 after ten minutes.
+STREAM frame's first take followed by a whole five-byte record at two cycles a
+bit (step 114), and every cover there stays reachable at any later step.
+Checking the bounds below, where the deep covers are unreachable, is slow: the
+FIFO cover run without `skip` (and with `smtbmc`) had not passed step 41 after
+ten minutes.
 
 ## Single output enable (`elver_single_oe.sby`, `elver_single_oe_cover.sby`, `elver_single_oe_fv.sv`)
 
@@ -111,15 +112,20 @@ not in the tree, so it is not claimed here.
 
 ## Capture FIFO (`elver_cap_fifo.sby`, `elver_cap_fifo_cover.sby`, `elver_cap_fifo_fv.sv`)
 
-The harness holds `elver_cap_fifo` with its RAM wrapper at CAP_DEPTH = 64:
-the depth is a package constant, not a parameter of the unit, so the proof is
-at the real depth. The reader (take, commit, rewind, CLEAR_FIFO, CLEAR_FLAGS)
-is free, including the orders that the read rules of `elver_capr_if` say the
-FIFO ignores. The push side is free but shaped like exec's: one push a cycle,
-and the fine record of a TSTAMP pair always in the cycle after its coarse
-record, with nothing else pushed then (specification section 5, TSTAMP, and
-section 8, "FIFO"). "Stored" means the RAM takes the record (its write
-enable).
+The harness holds `elver_cap_fifo` with its RAM wrapper at CAP_DEPTH = 64: the
+depth is a package constant, not a parameter of the unit, so the proof is at
+the real depth. The reader (take, commit, rewind, CLEAR_FIFO, CLEAR_FLAGS) is
+free, including the orders that the read rules of `elver_capr_if` say the FIFO
+ignores. So is a memory test (specification, section 17): both memories' test
+modes are free in every cycle, the FIFO's memory test input is their OR as
+`elver_core` wires it, and the capture memory's test port (write enable,
+addresses, data) is free. The *clear* of the references is CLEAR_FIFO or a
+memory test: a memory test holds the FIFO empty as by a CLEAR_FIFO in every
+cycle and keeps OVERFLOW and the dropped count. The push side is free but
+shaped like exec's: one push a cycle, and the fine record of a TSTAMP pair
+always in the cycle after its coarse record, with nothing else pushed then
+(specification section 5, TSTAMP, and section 8, "FIFO"). "Stored" means the
+RAM takes the record (its write enable).
 
 | assertion | property (specification section 8, "FIFO") |
 |---|---|
@@ -128,30 +134,34 @@ enable).
 | `a_level_ptrs` | the level equals write - commit; invariant that makes the proof inductive |
 | `a_head_stored` | the head is valid only while an unread record is stored; invariant |
 | `a_store_free_slot` | a record is written only into a slot that holds no uncommitted record |
-| `a_accept_single` | a single record is stored exactly when level - c < CAP_DEPTH (c = 1 for a commit of a taken record in the same cycle), unless a CLEAR_FIFO discards it |
+| `a_accept_single` | a single record is stored exactly when level - c < CAP_DEPTH (c = 1 for a commit of a taken record in the same cycle), unless a clear discards it |
 | `a_accept_pair` | a TSTAMP pair is stored at its coarse push exactly when level - c <= CAP_DEPTH - 2 |
-| `a_pair_whole` | the fine record is stored exactly when its coarse record was: a pair is stored or dropped whole (a CLEAR_FIFO in the fine cycle discards it with the rest) |
-| `a_cleared_no_store` | nothing is stored in a CLEAR_FIFO cycle (a clear in the coarse cycle discards both records, not counted) |
-| `a_dropped_count` | the dropped count equals a reference count of the records lost since the last CLEAR_FLAGS: one per single record not stored, two per pair not stored at its coarse push, none for a push discarded by CLEAR_FIFO; clear first, then the event of the cycle; saturating at 0xFFFF |
+| `a_pair_whole` | the fine record is stored exactly when its coarse record was: a pair is stored or dropped whole (a clear in the fine cycle discards it with the rest) |
+| `a_cleared_no_store` | nothing is stored in a clear cycle, CLEAR_FIFO or memory test (a clear in the coarse cycle discards both records, not counted) |
+| `a_flush_clear` | `flush` is high exactly in a clear cycle, so that both readers see every taken record go (sections 8 and 17) |
+| `a_flush_empties` | after a clear cycle the level is 0, no record is taken (`pending` low) and the head is not valid |
+| `a_dropped_count` | the dropped count equals a reference count of the records lost since the last CLEAR_FLAGS: one per single record not stored, two per pair not stored at its coarse push, none for a push discarded by a clear; clear first, then the event of the cycle; saturating at 0xFFFF; a memory test keeps it |
 | `a_overflow_flag` | OVERFLOW is set exactly when a record was lost since the last CLEAR_FLAGS |
 | `a_head_no_conflict` | the head is never valid with a word read on the edge that wrote its address (the RAM conflict case, see below) |
 
 Together: every push is stored, counted as dropped with OVERFLOW set, or
-discarded by a CLEAR_FIFO in its own cycle; a stored record stays until it is
-committed or cleared, as long as the count is not saturated.
+discarded by a clear in its own cycle; a stored record stays until it is
+committed or cleared, as long as the count is not saturated; and a memory
+test clears the taken records as a CLEAR_FIFO does.
 
 | | |
 |---|---|
 | engine | `smtbmc yices`, mode prove, depth 8 |
 | result | PASS, successful proof by k-induction |
-| cover run (`btor btormc`) | a full FIFO, a single record dropped, a pair dropped, a pair stored, a pair stored into exactly two free slots, a push stored with a commit at full, a CLEAR_FIFO in the fine cycle of a stored pair, a rewind of a taken record, a conflicting RAM read: PASS |
-| assumptions | none beyond the push shape above, which is how exec builds its pushes |
+| cover run (`btor btormc`) | a full FIFO, a single record dropped, a pair dropped, a pair stored, a pair stored into exactly two free slots, a push stored with a commit at full, a clear in the fine cycle of a stored pair, a rewind of a taken record, a conflicting RAM read, a memory test (no CLEAR_FIFO) while a record is taken: PASS |
+| assumptions | none beyond the push shape above, which is how exec builds its pushes; the memory test is free in every cycle, even while exec pushes (a superset of section 17's starts) |
 
 Concurrent SVA counterparts in `elver_cap_fifo_chk` (bound into
 `elver_cap_fifo`): `a_fifo_ptr_order_read`, `a_fifo_ptr_order_write`,
 `a_fifo_level_max`, `a_fifo_level_ptrs`, `a_fifo_head_stored`,
 `a_fifo_store_free_slot`, `a_fifo_accept_single`, `a_fifo_accept_pair`,
-`a_fifo_pair_whole`, `a_fifo_clear_no_store`, `a_fifo_dropped_count`,
+`a_fifo_pair_whole`, `a_fifo_clear_no_store`, `a_fifo_flush`,
+`a_fifo_clear_empties`, `a_fifo_dropped_count`,
 `a_fifo_overflow_flag`, `a_fifo_head_no_conflict`, with covers for the drops,
 whole pairs, a store at full with a commit, a clear in the fine cycle, a
 rewind and a conflict masked.
@@ -212,11 +222,22 @@ The harness holds `elver_spi_slave`, `elver_host_ctrl` and `elver_seq_exec`,
 the last for the real run state (RUN, ABORT, `run_ok`, the state register).
 The SPI pins are free in every cycle (no SCK rate, setup or hold is assumed),
 and so are exec's instruction stream, the trigger, the time base, the
-program read answer and the capture read side. References written from the
+program read answer and the capture read side (head, level, flags,
+`pending`). So is a memory test (specification, section 17): one free input,
+high in any cycle, wired as `elver_core` wires a memory test, to exec's
+memory test input (hence the host's) and to `flush` with the host's own
+CLEAR_FIFO (`flush` = CLEAR_FIFO or memory test). A memory test may start in
+any cycle in which `seq_busy_o` is low, so it may fall while a STREAM frame
+holds a taken record. References written from the
 specification, section 12, run beside the units: the pins through a
 two-flop synchronizer (`elver_sync`, as the specification says), detected SCK
 rises counted per frame, and the frame's bytes counted with its command
-byte; a command acts in the byte cycle of its "acts" byte.
+byte; a command acts in the byte cycle of its "acts" byte. A read-side
+reference (section 12, Streaming) tracks whether the streamer holds a taken
+record: a take of a valid head outside a flush holds one; its commit, or a
+rewind, releases it; a flush removes it, and a take in a flush cycle holds
+nothing (a rewind wins over a take of its cycle, read rules of
+`elver_capr_if`).
 
 | assertion | property (specification section 12) |
 |---|---|
@@ -225,14 +246,17 @@ byte; a command acts in the byte cycle of its "acts" byte.
 | `a_no_access_at_run` | no program write or read in the cycle RUN is decoded (it would land on RUN's issue edge) |
 | `a_no_write_and_read` | a write and a read never in the same cycle |
 | `a_run_quiet` | RUN is decoded at least seven cycles after a program access or reset |
+| `a_commit_held`, `a_rewind_held` | a commit (a rewind) only while the streamer holds a taken record that it took outside a flush and has not committed or rewound since, and that no flush has removed: a STREAM frame that held a record when a memory test started neither commits nor rewinds it later (sections 8, 12 and 17) |
+| `a_take_one_held` | a take of a valid head outside a flush while a record is held comes with that record's commit: one taken record at a time |
+| `a_rewind_at_end` | a frame that ends while a record is held rewinds it, except in a flush cycle, where the flush has removed it |
 | `a_byte_after_eight_bits` | a byte is presented exactly one cycle after the eighth detected SCK rise of its frame since the last byte boundary |
 | `a_release_mid_byte` | a CS release after one to seven bits is a framing error, and only that |
 | `a_release_at_boundary` | a CS release at a byte boundary is a frame end, and only that |
 | `a_no_byte_after_release` | after a CS release mid-byte no byte is presented until a new frame starts: the partial byte is never delivered |
-| `a_run_whole`, `a_abort_whole`, `a_clear_flags_whole`, `a_clear_fifo_whole` | RUN (when `run_ok`), ABORT, CLEAR_FLAGS and CLEAR_FIFO act exactly in the byte cycle of a complete command byte, byte 0 of its frame |
+| `a_run_whole`, `a_abort_whole`, `a_clear_flags_whole`, `a_clear_fifo_whole` | RUN (when `run_ok` and not under memory test), ABORT, CLEAR_FLAGS and CLEAR_FIFO act exactly in the byte cycle of a complete command byte, byte 0 of its frame |
 | `a_time_whole` | LOAD_TIME acts exactly on byte 6 of its own frame |
-| `a_write_whole`, `a_read_whole` | a program write (read) leaves exactly on the edge after byte 4 (byte 1) of a WRITE_WORD (READ_WORD) frame, not while running, address below 64 |
-| `a_released_cs_high`, `a_ref_*` | the references agree with the units' synchronizer, edge flops, bit count, byte index, pending commands and WRITE_WORD address; invariants that make the proof inductive |
+| `a_write_whole`, `a_read_whole` | a program write (read) leaves exactly on the edge after byte 4 (byte 1) of a WRITE_WORD (READ_WORD) frame, not while running nor under memory test, address below 64 |
+| `a_released_cs_high`, `a_ref_*` | the references agree with the units' synchronizer, edge flops, bit count, byte index, pending commands, WRITE_WORD address and held record (`a_ref_taken`: the host controller's `taken_q`, by hierarchical reference); invariants that make the proof inductive |
 
 So a CS release mid-byte delivers no byte and starts no command: a command
 needs its complete last byte within its own frame, and a cut frame's
@@ -242,8 +266,8 @@ pending command never completes in a later frame.
 |---|---|
 | engine | `smtbmc yices`, mode prove, depth 12 |
 | result | PASS, successful proof by k-induction |
-| cover run (`btor btormc`) | a CS release after seven bits, a command byte decoded after a framing error, a program write, a WRITE_WORD refused while running, RUN, a RUN refused (not `run_ok`): PASS |
-| assumptions | none: every input is free |
+| cover run (`btor btormc`) | a CS release after seven bits, a command byte decoded after a framing error, a program write, a WRITE_WORD refused while running, RUN, a RUN refused (not `run_ok`), a memory test (no CLEAR_FIFO) while a record is held (`c_flush_held`), and a take in the same STREAM frame after that flush removed the held record (`c_take_after_flush`, step 114: the next record's first byte): PASS |
+| assumptions | none: every input is free, the memory test even while running (a superset of the starts that section 17 allows) |
 
 Concurrent SVA counterparts: in `elver_host_chk` (bound into
 `elver_host_ctrl`, ports only) `a_host_no_write_running`,
@@ -253,7 +277,12 @@ Concurrent SVA counterparts: in `elver_host_chk` (bound into
 `a_host_time_whole`, `a_host_write_whole`, `a_host_read_whole`; in
 `elver_spi_slave_chk` (bound into `elver_spi_slave`, reading its synchronized
 SCK and CS_n) `a_spi_byte_after_eight_bits`, `a_spi_release_mid_byte`,
-`a_spi_release_at_boundary`, `a_spi_no_byte_after_release`.
+`a_spi_release_at_boundary`, `a_spi_no_byte_after_release`. The read-side
+properties have no counterpart in `elver_host_chk`; the nearest is
+`elver_top_chk`'s count of taken records at the core's read port
+(`a_commit_taken`, `a_take_within_level`), which covers whichever reader
+owns the FIFO. `a_rewind_held`, `a_take_one_held` and `a_rewind_at_end` have
+no concurrent SVA.
 
 ## Time sync driving the time base (`elver_tsync.sby`, `elver_tsync_cover.sby`, `elver_tsync_fv.sv`)
 
@@ -448,6 +477,14 @@ restarts the ring, RING_RD moves only to a valid position forward of the
 old one and not past WR; the master reports one completion or ERROR per
 transaction, only while one is in progress.
 
+The engine sees a FIFO clear only as `cap_flush_i`, the FIFO's `flush`, and
+the references count taken, held and due records with `flush` as their
+clear (drain engine specification, section 6: "in a cycle with
+`cap_flush_i` = 1"). The free CLEAR_FIFO raises it in any cycle, so a
+memory test's flush, which reaches the engine the same way, is within the
+proof. A run with the FIFO's memory test input free as well, on a copy of
+the harness, passed too (proof and cover run).
+
 | assertion | property (drain engine specification, section 6) |
 |---|---|
 | `a_commit_after_okay` | `cap_commit_o` is high exactly in the cycles e .. e+n-1 after an edge e on which a transaction of n records ends OKAY and was not voided by a FIFO clear: no commit before its transaction ends OKAY, none after an ERROR, none after a clear |
@@ -595,6 +632,9 @@ Faults for the capture FIFO, fetch and host port proofs and their SVA:
 | no framing error on a CS release mid-byte | FAIL, `a_release_mid_byte` | `a_spi_release_mid_byte` (top bench, `framing`) |
 | a CS release mid-byte delivers the partial byte | FAIL, `a_byte_after_eight_bits`, `a_no_byte_after_release` | `a_spi_no_byte_after_release` (top bench, `framing`) |
 | a CS release mid-byte is also a frame end | FAIL, `a_release_at_boundary` | `a_spi_release_at_boundary` (and `elver_top_chk`'s `a_cmd_end_exclusive`; top bench, `framing`, run on past the first error) |
+| a memory test does not clear the FIFO (clear = CLEAR_FIFO only) | FAIL, `a_flush_clear` (step 1) | `a_fifo_flush`, `a_fifo_clear_empties` (the same fault among the memory test port faults below) |
+| a memory test leaves the read and commit pointers (cleared by CLEAR_FIFO only) | FAIL, `a_flush_empties`, `a_ptr_order_read` (step 4) | not run |
+| the streamer keeps its taken record across a flush, and a take in a flush cycle holds a record (`elver_host_ctrl` as it was before the flush rule of section 12, Streaming) | UNKNOWN, `a_ref_taken`, `a_rewind_held` (the induction step; the base case at depth 12 cannot reach a STREAM take, step 34). As a BMC of depth 60 on the same copy: FAIL, `a_ref_taken` at step 35 (a take in a memory-test cycle held). With `a_ref_taken` left out of the copy: FAIL, `a_rewind_held` at step 35 (that record rewound at the frame's end); with takes in memory-test cycles also assumed away, FAIL, `a_rewind_held` at step 36 (a memory test while the frame holds its first record, then the frame ends); with frame ends also assumed away (depth 120, 5 min), FAIL, `a_commit_held` at step 114 (a memory test in step 85, and the host reading on commits the removed record at the next record's first byte) | not run (`elver_top_chk`'s `a_commit_taken` is the nearest) |
 
 Faults for the memory test port checks, each on its own copy of the tree,
 run on a system-top simulation outside `make test` (no bench of the suite
