@@ -601,9 +601,10 @@ FIFO
   uncommitted (``pending`` low) and the owner does not take. The reader that
   does not own the FIFO sees it empty (head not valid, record zero), so host
   streaming then sends all-zero records; its take, commit and rewind are
-  ignored. Level, overflow, dropped count and ``flush`` (a CLEAR_FIFO in this
-  cycle: every taken record is gone) reach both readers; the clears come from
-  the host controller only. In ``elver_top`` the host always owns the FIFO.
+  ignored. Level, overflow, dropped count and ``flush`` (a CLEAR_FIFO or a
+  cycle of memory test, section 17: every taken record is gone) reach both
+  readers; CLEAR_FIFO and CLEAR_FLAGS come from the host controller only.
+  In ``elver_top`` the host always owns the FIFO.
 * Read side: *take* reads the head and advances a speculative read pointer;
   *commit* removes the oldest taken record; *rewind* returns the read
   pointer to the oldest uncommitted record; *clear* empties the FIFO (a push

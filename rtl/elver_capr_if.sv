@@ -18,7 +18,7 @@ interface elver_capr_if;
   logic               overflow;  // sticky
   logic [COUNT_W-1:0] dropped_count;  // saturating
   logic               pending;  // a taken record is not yet committed
-  logic               flush;  // clear_fifo of this cycle: taken records go
+  logic               flush;  // clear_fifo or memory test now: taken records go
 
   modport fifo(
       output head_valid,
