@@ -141,7 +141,7 @@ offset name         type reset      fields
 ====== ============ ==== ========== =============================================
 0x00   CTRL         RW   0x0        [0] EN, [1] OWNER (drives ``drain_req_o``),
                                     [2] FLUSH (W1), [3] ERR_CLR (W1)
-0x04   STATUS       RO   0x0        [0] BUSY, [1] FULL, [2] ERROR,
+0x04   STATUS       RO   0x2        [0] BUSY, [1] FULL, [2] ERROR,
                                     [3] OWNER (``drain_owner_i``),
                                     [4] FLUSH_PEND
 0x08   IDLE_TIME    RW   0x100      [15:0] remainder idle time, cycles
@@ -175,8 +175,8 @@ Unlisted bits read 0 and are ignored on write. Details:
   in the same cycle (the event wins); ERR_ADDR keeps its value.
 * STATUS.BUSY: a transaction is in progress, or the buffer holds records, or
   a take, commit or rewind is outstanding. STATUS.FULL: the ring has no free
-  record (also when RING_SIZE is 0). STATUS.ERROR: sticky, set by an ERROR
-  response. STATUS.FLUSH_PEND: a flush is pending.
+  record (also when RING_SIZE is 0, as after reset). STATUS.ERROR: sticky,
+  set by an ERROR response. STATUS.FLUSH_PEND: a flush is pending.
 * A write to RING_BASE or RING_SIZE (accepted) also clears RING_WR, RING_RD
   and WRITTEN: the ring restarts empty.
 * IRQ_STATUS bits are set by their events (section 8); a one written clears
@@ -333,7 +333,9 @@ flush is done in a cycle in which it is pending, fill = 0, no take, commit,
 rewind or transaction is outstanding, untaken = 0, EN = 1 and
 ``drain_owner_i`` = 1:
 FLUSH_PEND clears and IRQ_STATUS.FLUSH_DONE is set on the next edge. EN = 0
-and ERROR cancel a pending flush without FLUSH_DONE. A flush completes only
+cancels a pending flush without FLUSH_DONE. The ERROR response cancels a
+pending flush, also one requested in its cycle, without FLUSH_DONE; a
+request while STATUS.ERROR is set stays pending. A flush completes only
 while the engine owns the FIFO and the ring has room for what is there.
 
 Bursts stay aligned: after singles that leave WR.idx off a multiple of 8, the

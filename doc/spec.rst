@@ -256,9 +256,11 @@ E is the issue edge. Pin effects relative to E:
 OE goes high and, if src is HK0..HK3, HK_SEL takes its index; on E+1 the
 OE of the new source goes low (none: all stay high). If src equals the
 current source nothing changes. The current source becomes src on E. A SEL
-that issues on E+1 overrides the pending OE low (break-before-make holds for
-back-to-back SELs), and so does a stop on E+1 (a SEL followed by HALT never
-enables its source). HK_SEL changes only on a SEL to an HK source.
+of another source that issues on E+1 overrides the pending OE low
+(break-before-make holds for back-to-back SELs), and so does a stop on E+1
+(a SEL followed by HALT never enables its source). A SEL of the current
+source on E+1 changes nothing: the pending OE low stands. HK_SEL changes
+only on a SEL to an HK source.
 
 ::
 
@@ -620,19 +622,36 @@ capture pattern                record period no overflow?
 ============================== ============= ==========================
 continuous, period >= 160      >= 160 cycles yes, indefinitely
 SAMPLE + WAIT 142 in a loop    160 cycles    yes (307,200 records/s)
-burst of B records, any rate   --            yes if B <= 64 + D, D the
-                                             records drained in the burst
+burst of B records, any rate   P             yes at every stream phase
+                                             if B - D <= 64, D below;
+                                             70 records at P = 17
 SAMPLE back to back            17 cycles     no: 2.89 M records/s
 TSTAMP back to back            2 cycles      no
 ============================== ============= ==========================
 
 Arithmetic: with a period P >= 160 the host commits one record every 160
 cycles while at most one record arrives, so the level never grows past 2
-(the record being sent plus one waiting). A burst of B records at period
-P < 160 lasting B*P cycles drains D = floor(B*P/160) records; it fits if
-B - D <= 64. At the maximum SAMPLE rate (P = 17) a burst of 71 records fits
-(71 - floor(71*17/160) = 64). The ``make test`` case ``overflow_drain``
-measures the drain rate.
+(the record being sent plus one waiting).
+
+A burst of B records at period P < 160 into an empty FIFO, the host
+streaming without a break: by the FIFO rules above the first record can be
+taken from two cycles after its push, at the next record boundary, so up to
+161 cycles after the push; it is committed 160 cycles after its take, and
+from then on one record is committed every 160 cycles. The last push comes
+(B-1)*P cycles after the first, and at least
+
+::
+
+   D = max(0, floor(((B-1)*P - 161) / 160))
+
+records are committed up to and including its cycle, whatever the phase of
+the stream (a commit in the cycle of a push frees its slot). The burst fits
+at every phase of the stream if B - D <= 64. At the maximum SAMPLE rate
+(P = 17) that is 70 records: 70 - floor((69*17 - 161)/160) = 70 - 6 = 64.
+A burst of 71 drops its last record at 91 of the 160 phases of the stream.
+With a stream of R cycles a record instead of 160 (JTAG page) the same
+rules give D = max(0, floor(((B-1)*P - R - 1) / R)). The ``make test`` case
+``overflow_drain`` measures the drain rate.
 
 9. ADC port
 ===========
@@ -719,7 +738,8 @@ requirement                             cycles     ns
 ======================================= ========== =========
 SCK period                              >= 4       >= 81.4
 SCK high time, SCK low time             >= 2       >= 40.7
-MOSI setup and hold around SCK rise     >= 1       >= 20.3
+MOSI setup before SCK rise              >= 1       >= 20.3
+MOSI hold after SCK rise                >= 2       >= 40.7
 CS_n fall to first SCK rise (setup)     >= 4       >= 81.4
 last SCK fall to CS_n rise (hold)       >= 1       >= 20.3
 CS_n high time between frames           >= 4       >= 81.4
@@ -728,6 +748,11 @@ changes after an SCK rise               the rise
 ======================================= ========== =========
 
 At SCK = clk/4 MISO is valid at least one cycle before the host samples it.
+The bit shifted in is MOSI as the first synchronizer flop caught it on the
+edge on which that flop first caught SCK high. An SCK rise in that flop's
+aperture can resolve late, so that SCK is caught one edge later, and MOSI
+must still hold then: hence a hold of two cycles. A mode-0 host that changes
+MOSI at the SCK fall meets it through the SCK high time.
 
 Frame layout
 ------------
@@ -816,8 +841,8 @@ another frame owned the port. A lone front end (``elver_top``) never
 refuses, so there the flag stays clear.
 
 Flag updates: a flag set by an event in the same cycle as a clear stays set;
-a counter cleared in the cycle of an event becomes 1 (clear first, then the
-event).
+a counter cleared in the cycle of an event becomes the event's increment (1;
+2 for a dropped TSTAMP pair): clear first, then the event.
 
 Status register (READ_STATUS bytes)
 -----------------------------------
