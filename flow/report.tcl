@@ -86,20 +86,29 @@ puts "clock period: $period ns"
 if { abs($period - $elver_period) > 0.001 } {
   lappend elver_problems "clock period $period ns, not $elver_period ns"
 }
+# Each port needs a setup (maximum delay) and a hold (minimum delay) path of
+# its own: a port with a maximum delay alone would escape hold analysis.
 set unconstrained {}
 foreach port [all_inputs] {
-  if { [get_name $port] ne "clk_i" && [llength [find_timing_paths -from $port]] == 0 } {
-    lappend unconstrained [get_name $port]
+  if { [get_name $port] eq "clk_i" } {
+    continue
+  }
+  foreach min_max {max min} {
+    if { [llength [find_timing_paths -path_delay $min_max -from $port]] == 0 } {
+      lappend unconstrained "[get_name $port]($min_max)"
+    }
   }
 }
 foreach port [all_outputs] {
-  if { [llength [find_timing_paths -to $port]] == 0 } {
-    lappend unconstrained [get_name $port]
+  foreach min_max {max min} {
+    if { [llength [find_timing_paths -path_delay $min_max -to $port]] == 0 } {
+      lappend unconstrained "[get_name $port]($min_max)"
+    }
   }
 }
-puts "ports without a timed path: [llength $unconstrained] $unconstrained"
+puts "ports without a timed setup and hold path: [llength $unconstrained] $unconstrained"
 if { [llength $unconstrained] } {
-  lappend elver_problems "ports without input or output delay: $unconstrained"
+  lappend elver_problems "ports without a maximum or minimum input or output delay: $unconstrained"
 }
 
 # Setup and hold per corner, with the extracted parasitics of the flow.
@@ -114,13 +123,14 @@ foreach scene {slow fast} {
 }
 
 # Hold at the ports: the worst hold slack of the paths from every input but
-# the clock, from rst_ni alone (its reset gate in front of every flop) and to
-# every output, per corner, with the minimum port delays of the SDC. A port
-# group without a timed hold path cannot be reported and fails.
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+# the clock and rst_ni, from rst_ni alone (its reset gate in front of every
+# flop, which would otherwise hide the other inputs) and to every output, per
+# corner, with the minimum port delays of the SDC. A port group without a
+# timed hold path cannot be reported and fails.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 foreach scene {slow fast} {
-  foreach {label from_to ports} [list "inputs" -from $data_inputs "rst_ni" -from [get_ports rst_ni] \
-      "outputs" -to [all_outputs]] {
+  foreach {label from_to ports} [list "inputs but rst_ni" -from $data_inputs "rst_ni" -from \
+      [get_ports rst_ni] "outputs" -to [all_outputs]] {
     set paths [find_timing_paths -path_delay min -scenes $scene $from_to $ports -sort_by_slack]
     if { [llength $paths] == 0 } {
       puts "elver report error: no hold path $from_to $label at the $scene corner"
