@@ -46,6 +46,21 @@ proc elver_cells {} {
     incr total $count
   }
   puts "cells: $total (fill and decap cells besides: $spacers)"
+  # Flops: the edge-triggered registers but the SRAM macros (BLOCK);
+  # antenna cells: the diodes of the flow's antenna repair.
+  set flops 0
+  foreach reg [all_registers -edge_triggered -cells] {
+    if { [[[sta::sta_to_db_inst $reg] getMaster] getType] ne "BLOCK" } {
+      incr flops
+    }
+  }
+  set antennas 0
+  foreach inst [$block getInsts] {
+    if { [string match -nocase "*antenna*" [[$inst getMaster] getName]] } {
+      incr antennas
+    }
+  }
+  puts "flops: $flops, antenna cells: $antennas"
   puts [format "cell area: %.0f um2 (macros included)" $area]
   puts [format "utilization: %.1f%% of a %.0f um2 core" [expr { 100.0 * $area / $core_area }] \
     $core_area]
