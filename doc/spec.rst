@@ -907,9 +907,16 @@ edge are combinational by design and are timed by the flow.
 ==================
 
 IHP SG13G2 through the stock OpenROAD flow (``make pnr``, settings in
-``flow/``): one 20.345 ns clock, 20% of the period as input and output delay
-on every port, slow (1.08 V, 125 C) and fast (1.32 V; -40 C cells, -55 C
-macros) corners.
+``flow/``): one 20.345 ns clock; on every port an input or output delay of
+20% of the period (4.069 ns) as maximum, for setup, and 0 ns as minimum, for
+hold: an input may change on the clock edge itself (``rst_ni`` comes from the
+integrator's synchronizer on ``clk_i``, section 14), so hold is repaired and
+checked on every port path, the reset gate in front of each flop included;
+slow (1.08 V, 125 C) and fast (1.32 V; -40 C cells, -55 C macros) corners.
+The figures of this section come from one run, that of the README's layout
+figures: ``make pnr`` on ``elver_top`` at the tree "Shared SDC: minimum
+delay of 0 ns on every input and output", 19 December 2026, 6 cores, 39 min
+50 s wall time.
 
 Memories
 --------
@@ -975,11 +982,11 @@ the propagated clock:
 =============================================== ==========
 figure (slow corner)                            ``make pnr``
 =============================================== ==========
-B_ADDR data arrival: clock tree, clock to       12.620 ns
+B_ADDR data arrival: clock tree, clock to       11.867 ns
 B_DOUT, predecode, next address
-B_ADDR required: period and clock latency less  21.477 ns
+B_ADDR required: period and clock latency less  21.088 ns
 address setup
-slack                                           +8.857 ns
+slack                                           +9.221 ns
 =============================================== ==========
 
 Layout
@@ -997,9 +1004,11 @@ power                platform grid (TopMetal1/TopMetal2 ring and stripes,
                      Metal1 rails) plus Metal5 stripes over each macro that
                      join its VDD!, VDDARRAY! (both to VDD) and VSS! rails on
                      Metal4 to the TopMetal1 stripes
-hold repair          to 0.3 ns above zero before detailed routing: the
-                     extracted parasitics of the routed design cost up to
-                     0.15 ns at the macro pins
+hold repair          to 0.3 ns above zero before detailed routing, port
+                     paths included: 903 hold buffers; the extracted
+                     parasitics of the routed design leave the worst hold
+                     slack at +0.215 ns (fast corner, a capture macro's
+                     read address), from +0.306 ns after global routing
 ==================== ========================================================
 
 16. Test plan

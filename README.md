@@ -80,7 +80,7 @@ Debian packages it needs and prints each target's time):
 | `make drain-rate` | drain engine throughput from `tb_drain` (drain engine page, section 9) |
 | `make jtag-latency` | RUN and ABORT over JTAG at the system top and the streaming rate at TCK = clk/8, from the system bench (JTAG page, section 10) |
 | `make synth [BLOCK=top]` | OpenROAD flow to floorplan on IHP SG13G2 and a report of cells, area and worst paths; `BLOCK` is `elver_top` (default) or any top of `flow/blocks/` (outside CI) |
-| `make pnr [BLOCK=top]` | OpenROAD flow through detailed routing; passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners; for `elver_top` it then runs `make gls` on the routed netlist (outside CI, before a release) |
+| `make pnr [BLOCK=top]` | OpenROAD flow through detailed routing; passes with every net routed, no router DRC violation, a maximum and a minimum delay on every port and no negative setup or hold slack at the slow and fast corners; for `elver_top` it then runs `make gls` on the routed netlist (outside CI, before a release) |
 | `make gls` | gate-level test from X of `elver_top`'s synthesized (`1_2_yosys.v`) or routed (`GLS_NETLIST=6_final.v`) netlist in Icarus with the PDK's cell and SRAM models, then `make gls-bist` (outside CI) |
 | `make gls-bist` | the memory BIST over APB on every memory and background, on the RTL and then on `elver_sys_top`'s synthesized netlist (from `make synth BLOCK=elver_sys_top`) with the PDK's SRAM models, padding bits included (outside CI) |
 
@@ -110,12 +110,13 @@ targets are the specification's.
 | test-plan cover points | 142 of 142 hit: the sequencer's 95 (specification, section 16) and those of the HK monitor, time sync and BIST checkers | all | `make coverage` |
 | formal | 22 of 22 `.sby` pass: eleven k-induction proofs (single OE and break-before-make; reset, ABORT and the external stop request to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port; HK monitor persistence; time sync load; BIST test ports; drain AHB master; drain control; command-port arbiter) and their eleven cover runs | all | `make formal` |
 | mutants | 29 of 30 killed, one waived with its reason; 13 of 13 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
-| cells | 7,143: 7,140 standard cells (793 flops, 852 hold buffers, 3 antenna cells) and 3 SRAM macros; 12,304 fill and decap cells besides | -- | `make pnr` |
-| cell area | 236,713 um2 (131,389 um2 of it macros), 59.5% of the 1120 x 360 um core; die 1160 x 400 um | -- | `make pnr` |
-| setup WNS, slow / fast corner, 20.345 ns, 20% of the period as I/O delay on every port | +7.014 ns / +14.754 ns | >= 0 | `make pnr` |
-| hold WNS, slow / fast corner | +0.522 ns / +0.217 ns | >= 0 | `make pnr` |
-| no-bubble fetch path, program RAM read data to its read address, slow corner | arrival 12.048 ns, required 21.167 ns, slack +9.119 ns | >= 0 | `make pnr` |
-| router DRC violations / unrouted nets / ports without a delay | 0 / 0 / 0 | 0 | `make pnr` |
+| cells | 7,309: 7,306 standard cells (793 flops, 903 hold buffers, 6 antenna cells) and 3 SRAM macros; 12,276 fill and decap cells besides | -- | `make pnr` |
+| cell area | 237,830 um2 (131,389 um2 of it macros), 59.8% of the 1120 x 360 um core (397,902 um2 of rows); die 1160 x 400 um | -- | `make pnr` |
+| setup WNS, slow / fast corner, 20.345 ns; on every port an input or output delay of 20% of the period (4.069 ns) maximum and 0 ns minimum | +7.086 ns / +13.802 ns | >= 0 | `make pnr` |
+| hold WNS, slow / fast corner | +0.527 ns / +0.215 ns | >= 0 | `make pnr` |
+| port hold WNS, slow / fast corner, 0 ns minimum delay: from every input but `rst_ni`; from `rst_ni` (its reset gates); to every output | +1.094 / +0.448 ns; +1.576 / +0.609 ns; +1.145 / +0.500 ns | >= 0 | `make pnr` |
+| no-bubble fetch path, program RAM read data to its read address, slow corner | arrival 11.867 ns, required 21.088 ns, slack +9.221 ns | >= 0 | `make pnr` |
+| router DRC violations / unrouted nets / ports without a maximum and a minimum delay | 0 / 0 / 0 | 0 | `make pnr` |
 | gate-level test from X, routed netlist | 8,251 cycles, every pin known and equal to the C model on every cycle after the first reset edge | pass | `make gls` (run by `make pnr`) |
 
 The sample rates that cannot overflow are tabulated with their arithmetic in
@@ -125,21 +126,28 @@ SG13G2 two-port SRAM macros in the implementation (specification, section
 unknown word on a read of the address written on the same edge, and a bound
 checker flags any use of such a word in every simulation.
 
-The layout figures are from `make pnr` on `elver_top` with the companion
-hooks tied off, on the tree just before the RAM wrapper's physical width
-moved from package functions into the wrapper's own parameters (the same
-widths, no logic change); it passed, with `make gls` on the routed netlist
-(8,251 cycles, every pin known and equal to the model), in 1 h 7 min on 4
-cores of a machine loaded by other builds (the release 1.0 run took 35
-minutes). The release 1.0 tree itself, laid out again earlier the same day, gave
-the release 1.0 figures exactly.
+The layout figures, here and in the specification (section 15), are all
+from one run: `make pnr` on `elver_top` with the companion hooks tied off, at
+the tree "Shared SDC: minimum delay of 0 ns on every input and output" (the
+host streamer's flush mend included), 19 December 2026, `NUM_CORES=6` on an
+8-core machine that ran `make synth BLOCK=elver_sys_top` beside it. It
+passed: the report's PASS, `make gls` on the routed netlist (8,251 cycles,
+every pin known and equal to the model), then `make gls-bist` on the system
+top's synthesized netlist of the same tree (12 tests, 11,886 cycles, pass),
+in 39 min 50 s wall time for the whole of `make pnr`. The flop and antenna
+cell counts, the port hold figure of the inputs without `rst_ni` and the
+check for a minimum delay on every port are from `flow/report.tcl` as it now
+stands, run again on that run's routed design; every line that both versions
+of the report print gave the same figure.
 
 What was not run: `make pnr` on any top but `elver_top` (the flow builds
 every top of `flow/blocks/`; the companion tops and `elver_sys_top` were
-synthesized only); gate-level simulation with timing (`make gls` is
-zero-delay, `-gno-specify`) and of more than one case per top; KLayout DRC
-and LVS sign-off decks (only the router's DRC check); coverage at parameters
-other than the defaults.
+synthesized only, and their synthesis figures in `doc/` are from earlier
+trees, before the minimum port delays, which do not change setup); a second
+layout (the run closed at the first attempt); gate-level simulation with
+timing (`make gls` is zero-delay, `-gno-specify`) and of more than one case
+per top; KLayout DRC and LVS sign-off decks (only the router's DRC check);
+coverage at parameters other than the defaults.
 
 ## Companion blocks
 
@@ -222,7 +230,9 @@ A line and a reason each. None fails CI.
   a program that sends DAC frames and 8 cut one. ABORT in the middle of a
   frame and on the edge of its last SCK fall are covered by the directed
   cases `abort_dac`, `dac_vcd` and `corner_dac_last_fall`.
-- The hold repair margin of 0.3 ns adds 869 hold buffers; the router warns
+- Hold repair to its 0.3 ns margin, with the 0 ns minimum port delays, adds
+  903 hold buffers (899 after clock tree synthesis, 4 after global routing),
+  12% of the standard cells; the router warns
   that the macro pins are off its grid (DRT-0418) but routes them with no
   violation. The fast corner pairs cell libraries at -40 C with macro
   libraries at -55 C, the only ones the PDK ships.
