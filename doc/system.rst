@@ -215,23 +215,26 @@ memory test         the March BIST controller (program and capture memories); th
 ============
 
 ``make synth BLOCK=elver_sys_top`` (OpenROAD flow to floorplan on IHP
-SG13G2, slow corner, 20.345 ns, 20% of the period as I/O delay on every
-port, the SRAM macros of the sequencer specification, section 15):
+SG13G2, slow corner, 20.345 ns, on every port an I/O delay of 20% of the
+period maximum and 0 ns minimum, the SRAM macros of the sequencer
+specification, section 15), run on 19 December 2026 on the tree of the last
+``elver_top`` layout (README):
 
 ================================ ============================================
 figure                           ``make synth BLOCK=elver_sys_top``
 ================================ ============================================
-cells                            28,315: 28,312 standard cells and 3 SRAM
+cells                            28,702: 28,699 standard cells and 3 SRAM
                                  macros
-cell area                        521,608 um2 (131,389 um2 of it macros)
-worst setup slack, slow corner   +9.389 ns
+cell area                        524,210 um2 (131,389 um2 of it macros)
+worst setup slack, slow corner   +9.289 ns
 worst path                       program RAM read data (B_DOUT) through the
                                  fetch unit's predecode to the written flag
                                  of the word in flight: the no-bubble fetch
-                                 path of the sequencer, 10.756 ns
+                                 path of the sequencer, 10.837 ns
 ================================ ============================================
 
-Every block alone, from ``make synth BLOCK=<top>`` on the same tree:
+Every block alone, from ``make synth BLOCK=<top>`` on an earlier tree
+(before the minimum port delays, which do not change setup; not run again):
 
 ================= ======= =========== ========== ==================================
 block             cells   area (um2)  WNS (ns)   worst path

@@ -142,8 +142,9 @@ of the report print gave the same figure.
 
 What was not run: `make pnr` on any top but `elver_top` (the flow builds
 every top of `flow/blocks/`; the companion tops and `elver_sys_top` were
-synthesized only, and their synthesis figures in `doc/` are from earlier
-trees, before the minimum port delays, which do not change setup); a second
+synthesized only; `elver_sys_top` was synthesized again on the tree of the
+layout, the companion tops' figures in `doc/` are from earlier trees, before
+the minimum port delays, which do not change setup); a second
 layout (the run closed at the first attempt); gate-level simulation with
 timing (`make gls` is zero-delay, `-gno-specify`) and of more than one case
 per top; KLayout DRC and LVS sign-off decks (only the router's DRC check);
@@ -163,7 +164,7 @@ coverage at parameters other than the defaults.
 | time sync: `sync_i` change to the time base load, filter of N cycles | N + 3 edges (66,887 loads, N from 1 to 65,535) | `make test` (`tb_tsync`) |
 | memory BIST: full run, both memories, three backgrounds, no pause | 1,922 cycles (39.1 us); one background 642 | `make test` (`tb_mbist`) |
 | memory BIST on the synthesized netlist of `elver_sys_top` with the PDK's SRAM models, from X | 12 tests (each memory alone and both, every background alone and all three), pass, every watched output known | `make gls-bist` |
-| system top after synthesis: cells, area, worst setup slack (slow corner) | 28,315 cells, 521,608 um2 (131,389 um2 macros), +9.389 ns, the sequencer's no-bubble fetch path | `make synth BLOCK=elver_sys_top` |
+| system top after synthesis: cells, area, worst setup slack (slow corner) | 28,702 cells, 524,210 um2 (131,389 um2 macros), +9.289 ns, the sequencer's no-bubble fetch path (the tree of the `elver_top` layout above) | `make synth BLOCK=elver_sys_top` |
 | each companion top after synthesis | drain 6,741 cells, +10.972 ns; HK monitor 7,104, +12.353 ns; time sync 5,252, +8.942 ns; BIST 2,397, +13.373 ns; JTAG 437, +14.868 ns (system page, section 7) | `make synth BLOCK=<top>` |
 
 Every companion block's unit bench (`tests/unit/README.md`) and every
