@@ -7,8 +7,10 @@ localparam logic [1:0] RESP_ERROR = 2'b01;
 localparam logic [1:0] RESP_RETRY = 2'b10;
 
 // ------------------------------------------- AHB slave and arbiter
-// Random wait states (0 .. 3), rare RETRY, one directed ERROR; grant
-// 0 .. 3 cycles after HBUSREQ.
+// Random wait states (0 .. ahb_wait_max), rare RETRY (retry_pm per mille),
+// one directed ERROR; grant 0 .. grant_delay_max cycles after HBUSREQ. A
+// scenario may set the limits to 0: no wait state, HGRANT in the cycle of
+// HBUSREQ.
 logic [31:0] mem[int unsigned];
 bit dp_active = 1'b0;
 logic [31:0] dp_addr;
@@ -17,6 +19,8 @@ logic [1:0] dp_resp;
 int unsigned req_run = 0, grant_delay = 0;
 int error_after = -1;
 int unsigned retry_pm = 20;
+int unsigned ahb_wait_max = 3;
+int unsigned grant_delay_max = 3;
 int unsigned seen_retry = 0, seen_error = 0;
 // The bus of the cycle before the last edge.
 logic hready_q, hbusreq_q;
@@ -35,7 +39,7 @@ always @(negedge clk) begin
       if (dp_active) begin
         dp_addr   = haddr_q;
         dp_cycles = 0;
-        dp_wait   = $urandom_range(3, 0);
+        dp_wait   = $urandom_range(ahb_wait_max, 0);
         dp_resp   = RESP_OKAY;
         if (error_after == 0) begin
           dp_resp = RESP_ERROR;
@@ -52,7 +56,7 @@ always @(negedge clk) begin
     if (hbusreq_q) req_run++;
     else begin
       req_run = 0;
-      grant_delay = $urandom_range(3, 0);
+      grant_delay = $urandom_range(grant_delay_max, 0);
     end
   end
   if (dp_active && dp_cycles < dp_wait) begin

@@ -6,12 +6,16 @@
 // Drain engine registers (drain engine specification, section 3).
 localparam logic [15:0] REG_CTRL = 16'h000;
 localparam logic [15:0] REG_STATUS = 16'h004;
+localparam logic [15:0] REG_IDLE_TIME = 16'h008;
 localparam logic [15:0] REG_IRQ_EN = 16'h00C;
 localparam logic [15:0] REG_IRQ_STATUS = 16'h014;
 localparam logic [15:0] REG_RING_BASE = 16'h018;
 localparam logic [15:0] REG_RING_SIZE = 16'h01C;
+localparam logic [15:0] REG_RING_WR = 16'h020;
 localparam logic [15:0] REG_RING_RD = 16'h024;
 localparam logic [15:0] REG_RING_LEVEL = 16'h028;
+localparam logic [15:0] REG_SEQ = 16'h02C;
+localparam logic [15:0] REG_WRITTEN = 16'h030;
 localparam logic [15:0] REG_ERR_ADDR = 16'h034;
 localparam logic [15:0] REG_FIFO_STAT = 16'h038;
 localparam logic [31:0] CTRL_EN = 32'h1;
@@ -40,6 +44,7 @@ endtask
 // Every record in the ring, in order: {tag, flags, sequence, payload}.
 logic [63:0] ring_records[$];
 int unsigned ring_slots = 64;
+logic [31:0] ring_base = RING_BASE;
 task automatic read_ring();
   logic [31:0] level, rd, word0, word1;
   int unsigned idx;
@@ -49,8 +54,8 @@ task automatic read_ring();
   idx  = rd[15:0];
   wrap = rd[16];
   for (int i = 0; i < int'(level); i++) begin
-    word0 = mem.exists(RING_BASE + 8 * idx) ? mem[RING_BASE+8*idx] : 32'hxxxx_xxxx;
-    word1 = mem.exists(RING_BASE + 8 * idx + 4) ? mem[RING_BASE+8*idx+4] : 32'hxxxx_xxxx;
+    word0 = mem.exists(ring_base + 8 * idx) ? mem[ring_base+8*idx] : 32'hxxxx_xxxx;
+    word1 = mem.exists(ring_base + 8 * idx + 4) ? mem[ring_base+8*idx+4] : 32'hxxxx_xxxx;
     ring_records.push_back({word0, word1});
     idx++;
     if (idx == 8 * ring_slots) begin

@@ -11,6 +11,7 @@
 `include "tb_sys_hkmon.svh"
 `include "tb_sys_tsync.svh"
 `include "tb_sys_mbist.svh"
+`include "tb_sys_mbist_flush.svh"
 
 task automatic run_scenario(input string name, input bit listing, output bit found);
   found = 1'b0;
@@ -21,4 +22,5 @@ task automatic run_scenario(input string name, input bit listing, output bit fou
   run_hkmon(name, listing, found);
   run_tsync(name, listing, found);
   run_mbist(name, listing, found);
+  run_mbist_flush(name, listing, found);
 endtask

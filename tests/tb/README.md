@@ -17,9 +17,9 @@ below). Both use the bench package `tb_bench_pkg`.
 | `tb.f` | file list of `tb_top` |
 | `tb_sys.sv`, `tb_sys.f` | the system-top bench and its file list; in `tb_sys.sv`, section "design under test", every pin of `elver_sys_top`, its one instance and the core hook signals the model takes |
 | `tb_sys_jtag_host.svh` | JTAG scans and CMD frames through the adapter model (one server process), host commands over JTAG |
-| `tb_sys_apb.svh` | AHB slave memory and arbiter model, APB driver over the 16-bit system address map |
+| `tb_sys_apb.svh` | AHB slave memory and arbiter model (a scenario sets the limits of its random wait states and grant delay and its RETRY rate), APB driver over the 16-bit system address map |
 | `tb_sys_scenarios.svh` | the list of scenario groups |
-| `tb_sys_drain.svh`, `tb_sys_jtag.svh`, `tb_sys_xabort.svh`, `tb_sys_hooks.svh` | the scenario groups |
+| `tb_sys_drain.svh`, `tb_sys_jtag.svh`, `tb_sys_xabort.svh`, `tb_sys_hooks.svh`, `tb_sys_mbist_flush.svh` and the companion groups | the scenario groups |
 
 ## Running
 
@@ -174,6 +174,7 @@ Checked on every cycle, whatever the scenario:
 | HK limit monitor (`tb_sys_hkmon.svh`) | `hkmon_limits`, `hkmon_stop` | HK samples through a behavioral HK ADC crossing limits programmed over APB 0x1000; alarm, interrupt and stop pulse from an HK reference written from the HK monitor page, fed by the model's pushes; the safe state and STOPPED after a stop; a stop while idle |
 | time sync (`tb_sys_tsync.svh`) | `tsync_track`, `tsync_jumps`, `tsync_load_lost`, `tsync_desync`, `tsync_same_cycle`, `tsync_falling` | pulses on `sync_i` at a short period programmed over APB 0x2000; WAIT_TIME, TSTAMP and SAMPLE across loads forward (LATE) and back; a host LOAD_TIME on the load edge (LOAD_LOST); desync; the same-cycle cases of the time-sync page; falling edges and a filter; the load and the interrupt and desync pins from a time-sync reference |
 | memory BIST (`tb_sys_mbist.svh`) | `mbist_apb`, `mbist_busy_access`, `mbist_jtag`, `mbist_jtag_result`, `mbist_tie`, `mbist_run_after` | BIST over APB 0x3000 and over the JTAG MBIST instruction, results both ways; a start refused while running and in the cycle of an accepted RUN (`seq_busy_o`); RUN, WRITE_WORD and READ_WORD refused with BUSY during the test; the FIFO empty and UNWRITTEN at PC 0 afterwards; RUN in the first, second and third cycle after a test; a reload and a run; the test ports from a BIST reference |
+| memory test flush (`tb_sys_mbist_flush.svh`) | `mbist_flush_drain_commits`, `mbist_flush_drain_xfer`, `mbist_flush_stream_owner`, `mbist_flush_stream_host` | a BIST start over APB (capture memory, solid background) that flushes taken capture records; the drain engine with a ring of 8 slots at 0x10000, IDLE_TIME 1000, an AHB slave with no wait state, no RETRY and the grant in the cycle of HBUSREQ; the first program SEL CH2; LOOP 6 { SAMPLE; WAIT 2 }; HALT. `drain_commits`: the start's access phase in cycle e+1, e+2 and e+3 after the edge e that ends the remainder's last data phase OKAY (found on the bus), so that four, three and two of the six commits are still to come in the first test-mode cycle; the ring keeps the six records. `drain_xfer`: the start after the remainder's first data phase and with its last data phase in the first test-mode cycle; the transaction runs to its end, void: RING_WR, WRITTEN and RING_LEVEL unchanged, SEQ six on. `stream_owner`: the host owns the FIFO and streams the six records; the start while the frame holds record 2 taken; CTRL.OWNER gives the FIFO to the drain engine during the test. `stream_host`: the same start with the owner left on the host, which reads on, once with SCK at 1.67 MHz (the frame's next record comes after the test) and once on the grid (during it). The host gets the records up to the held one, that one whole, then all-zero records. After each start (and the FIFO empty, BIST passed), capture through the drain engine (RING_RD := RING_WR; SEL CH3; LOOP 10 { SAMPLE; WAIT 7 }; HALT; the ten records in the ring with the next sequence numbers) and through the host (STREAM frames during and after the run); every record against the model's. While the host owns the FIFO and both FIFOs are empty or in step (after a test or a CLEAR_FIFO), CAP_AVAIL and every streamed MISO byte are compared with the model too. `+flush_only=N` runs only the scenario's N-th start |
 | cross-transport ABORT (`tb_sys_xabort.svh`) | `xabort_jtag_in_spi`, `xabort_spi_in_jtag` | a running program; an SPI STREAM frame owns the port and a JTAG frame starts (or the reverse): with ABORT in its byte 1 nothing stops; with ABORT as its command byte the program stops on the edge after that byte cycle, state STOPPED, COLLISION set, the refused frame reads 0xFF; a refused ABORT while stopped changes nothing; RUN from STOPPED |
 
 `hooks_mem_test` and the companion scenarios run with every bound checker,
