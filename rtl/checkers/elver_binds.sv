@@ -35,7 +35,7 @@ bind elver_core elver_top_chk u_top_chk (
     .capr_take             (capr_bus.take),
     .capr_commit           (capr_bus.commit),
     .capr_rewind           (capr_bus.rewind),
-    .capr_clear_fifo       (capr_bus.clear_fifo),
+    .capr_flush            (capr_bus.flush),
     .capr_clear_flags      (capr_bus.clear_flags),
     .capr_level            (capr_bus.level),
     .capr_overflow         (capr_bus.overflow),
@@ -153,7 +153,11 @@ bind elver_host_ctrl elver_host_chk u_host_chk (
     .ctrl_state      (ctrl.state),
     .ctrl_mem_test   (ctrl.mem_test),
     .time_load       (tbase.load),
-    .capr_clear_fifo (capr.clear_fifo)
+    .capr_clear_fifo (capr.clear_fifo),
+    .capr_take       (capr.take),
+    .capr_commit     (capr.commit),
+    .capr_rewind     (capr.rewind),
+    .capr_flush      (capr.flush)
 );
 
 bind elver_spi_slave elver_spi_slave_chk u_spi_slave_chk (

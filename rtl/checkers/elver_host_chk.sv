@@ -1,7 +1,8 @@
 // Host controller checker: no program access while running, under memory
-// test or in a RUN cycle, and every command acts only on the complete last
-// byte of its own frame (specification sections 12 and 17), so a frame cut by
-// a CS release starts nothing. Bound into elver_host_ctrl; reads its ports.
+// test or in a RUN cycle, every command acts only on the complete last byte
+// of its own frame, and a flush leaves the streamer no taken record
+// (specification sections 12 and 17). Bound into elver_host_ctrl; reads its
+// ports.
 module elver_host_chk
   import elver_pkg::*;
 (
@@ -21,7 +22,11 @@ module elver_host_chk
     input state_e       ctrl_state,
     input logic         ctrl_mem_test,
     input logic         time_load,
-    input logic         capr_clear_fifo
+    input logic         capr_clear_fifo,
+    input logic         capr_take,
+    input logic         capr_commit,
+    input logic         capr_rewind,
+    input logic         capr_flush
 );
 
   localparam int unsigned BYTE_W = 8;
@@ -100,6 +105,19 @@ module elver_host_chk
     end
   end
 
+  // The streamer holds no taken record from reset and from every flush cycle
+  // (CLEAR_FIFO or memory test: the flush removes the record it held, and a
+  // take in the flush cycle holds nothing) until a take outside a flush cycle
+  // (specification, section 12, "Streaming").
+  logic no_record_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || capr_flush) begin
+      no_record_q <= 1'b1;
+    end else if (capr_take) begin
+      no_record_q <= 1'b0;
+    end
+  end
+
   default clocking @(posedge clk_i);
   endclocking
 
@@ -157,6 +175,17 @@ module elver_host_chk
   assert property (prog_rd_req == read_go_q)
   else $error("program read not on the edge after byte 1 of a READ_WORD frame");
 
+  // -------------------------------------------- streaming and flush
+
+  // A record removed by a flush is neither committed nor rewound later.
+  a_host_flush_no_commit :
+  assert property (capr_commit |-> !no_record_q)
+  else $error("stream commit with no record taken since the last flush");
+
+  a_host_flush_no_rewind :
+  assert property (capr_rewind |-> !no_record_q)
+  else $error("stream rewind with no record taken since the last flush");
+
   // ---------------------------------------------------------- covers
 
   c_host_write_refused :
@@ -167,5 +196,8 @@ module elver_host_chk
 
   c_host_write_cut :
   cover property (cmd_frame_error && (cmd_q == CMD_WRITE_WORD) && (index_q == INDEX_WRITE_ACT));
+
+  c_host_flush_held :
+  cover property (capr_flush && !no_record_q);
 
 endmodule

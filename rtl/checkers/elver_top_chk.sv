@@ -41,7 +41,7 @@ module elver_top_chk
     input logic                             capr_take,
     input logic                             capr_commit,
     input logic                             capr_rewind,
-    input logic                             capr_clear_fifo,
+    input logic                             capr_flush,
     input logic                             capr_clear_flags,
     input logic   [$clog2(CAP_DEPTH)+1-1:0] capr_level,
     input logic                             capr_overflow,
@@ -81,13 +81,15 @@ module elver_top_chk
   logic abort_running;
   assign abort_running = ctrl_abort && is_running;
 
-  // Records taken from the FIFO and not yet committed; rewind and clear
-  // return the read pointer to the oldest uncommitted record.
+  // Records taken from the FIFO and not yet committed. A rewind returns the
+  // read pointer to the oldest uncommitted record; a flush (CLEAR_FIFO or a
+  // memory test cycle) removes every taken record, and a take in the flush
+  // cycle holds nothing (specification, sections 8, 12 and 17).
   logic [LEVEL_W-1:0] taken_count_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       taken_count_q <= '0;
-    end else if (capr_rewind || capr_clear_fifo) begin
+    end else if (capr_rewind || capr_flush) begin
       taken_count_q <= '0;
     end else begin
       taken_count_q <= taken_count_q + LEVEL_W'(capr_take) - LEVEL_W'(capr_commit);
@@ -382,6 +384,9 @@ module elver_top_chk
 
   c_rewind_taken :
   cover property (capr_rewind && (taken_count_q != '0));
+
+  c_flush_taken :
+  cover property (capr_flush && (taken_count_q != '0));
 
   c_abort_mid_dac :
   cover property (abort_running && !dac_sync_no);
