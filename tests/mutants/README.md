@@ -131,8 +131,10 @@ survive it, but it is not proved.
 `demos.tsv` plants a fault for the behavioral ADC's two checks (bus
 contention, capture while nothing drives the bus), for each concurrent
 SVA counterpart of the formal properties listed in `formal/README.md`
-(D03 to D09), and for four drain engine checks of `tb_drain` that had not
-been seen firing (D10 to D13). `m_setup_then_access` and `m_access_ends`
+(D03 to D09), for four drain engine checks of `tb_drain` that had not
+been seen firing (D10 to D13), and for the host streamer's flush rule of the
+host controller's checker (D14, the specification's section 12,
+"Streaming"). `m_setup_then_access` and `m_access_ends`
 are rules of the APB requester; at the drain engine's register port in the
 system top that is the system APB decoder (`elver_apb_dec`), so D11 and D12
 are faults of the decoder, run on `tb_sys:drain_b2b`. D10's SEQ at a 1 KB
@@ -157,6 +159,7 @@ run.
 | D11 | `m_setup_then_access` | the system APB decoder drives the regions' PENABLE low (`tb_sys:drain_b2b`) | `setup phase not followed by an access phase` |
 | D12 | `m_access_ends` | the system APB decoder drives the regions' PENABLE high whenever PSEL is low, so after every access (`tb_sys:drain_b2b`) | `PENABLE still high after a completed access phase` |
 | D13 | APB `a_reset_values` | the register block's PREADY resets to 1 | `APB outputs not zero after reset`, in the bench's first reset |
+| D14 | `a_host_flush_no_commit` | the host streamer keeps its taken record across a flush (the flush term out of its clear) | `stream commit with no record taken since the last flush`, at the next record of a STREAM frame that a memory test cut in `tb_sys:hooks_mem_test`, with `elver_top_chk`'s `a_commit_taken` on the same edge (error limit 2) |
 
 The faults of D02, D03, D04, D06 and D08 show first at the pins. The bench
 compares every pin with the model in the middle of the cycle after the edge

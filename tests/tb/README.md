@@ -179,7 +179,13 @@ Checked on every cycle, whatever the scenario:
 `hooks_mem_test` and the companion scenarios run with every bound checker,
 the host controller's included, which allows for the refusals of memory test
 (sequencer specification, sections 12 and 17); the model refuses RUN in the
-two cycles after memory test, as section 17 says.
+two cycles after memory test, as section 17 says. A memory test is a flush
+for the read side's checkers as a CLEAR_FIFO is (sections 8, 12 and 17):
+the top checker's taken count is cleared by the FIFO's `flush`, and the host
+controller's checker requires that a STREAM frame cut by a test neither
+commits nor rewinds the record it held (`a_host_flush_no_commit`,
+`a_host_flush_no_rewind`); the STREAM frames of `hooks_mem_test` that a test
+cuts reach the first of them (fault demo D14, `tests/mutants/README.md`).
 
 ### Adding a scenario group
 
