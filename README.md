@@ -160,8 +160,9 @@ other than the defaults.
 
 Every companion block's unit bench (`tests/unit/README.md`) and every
 system-top scenario of `tb_sys` (`tests/tb/README.md`: drain, JTAG,
-cross-transport ABORT, core hooks, HK monitor, time sync, memory BIST, all
-against the C model on every cycle) run in `make test`.
+cross-transport ABORT, core hooks, HK monitor, time sync, memory BIST,
+memory test flush, all against the C model on every cycle) run in
+`make test`.
 
 ## CI time
 
