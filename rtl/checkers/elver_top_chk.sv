@@ -84,7 +84,9 @@ module elver_top_chk
   // Records taken from the FIFO and not yet committed. A rewind returns the
   // read pointer to the oldest uncommitted record; a flush (CLEAR_FIFO or a
   // memory test cycle) removes every taken record, and a take in the flush
-  // cycle holds nothing (specification, sections 8, 12 and 17).
+  // cycle holds nothing (specification, sections 8, 12 and 17). The FIFO
+  // ignores a commit with nothing taken (a_commit_taken reports it), so the
+  // count does not go below zero either.
   logic [LEVEL_W-1:0] taken_count_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -92,7 +94,8 @@ module elver_top_chk
     end else if (capr_rewind || capr_flush) begin
       taken_count_q <= '0;
     end else begin
-      taken_count_q <= taken_count_q + LEVEL_W'(capr_take) - LEVEL_W'(capr_commit);
+      taken_count_q <= taken_count_q + LEVEL_W'(capr_take)
+          - LEVEL_W'(capr_commit && (taken_count_q != '0));
     end
   end
 
