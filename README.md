@@ -138,7 +138,9 @@ in 39 min 50 s wall time for the whole of `make pnr`. The flop and antenna
 cell counts, the port hold figure of the inputs without `rst_ni` and the
 check for a minimum delay on every port are from `flow/report.tcl` as it now
 stands, run again on that run's routed design; every line that both versions
-of the report print gave the same figure.
+of the report print gave the same figure. The landed tree differs from the
+laid-out one in an RTL comment (the capture read interface), in the
+checkers, proofs, tests and documents, and in no logic.
 
 What was not run: `make pnr` on any top but `elver_top` (the flow builds
 every top of `flow/blocks/`; the companion tops and `elver_sys_top` were
@@ -238,6 +240,9 @@ A line and a reason each. None fails CI.
   that the macro pins are off its grid (DRT-0418) but routes them with no
   violation. The fast corner pairs cell libraries at -40 C with macro
   libraries at -55 C, the only ones the PDK ships.
+- `flow/logic.mk` (the companion tops without the SRAM macros) sets no hold
+  repair margin, so their port paths would be repaired to 0 ns, where
+  `elver_top` aims at 0.3 ns; none of those tops has been laid out.
 - The SRAM macro build of `elver_ram_1r1w` covers 64-word memories up to 44
   bits wide; other 64-word shapes stop its elaboration.
 - Drain engine: a burst cut by a host CLEAR_FIFO still runs to its end on the
@@ -250,7 +255,21 @@ A line and a reason each. None fails CI.
   for IDLE_TIME >= 16 (reset value 256). The relational mutants of the AHB
   master that survive `tb_drain` are proved equivalent by eqy and sby files
   in `tests/mutants/` that are run by hand, not by CI; which of them the
-  earlier trial's blind mutant was is not recorded.
+  earlier trial's blind mutant was is not recorded. The reference of
+  `tb_drain` keeps a flush requested in the cycle of an ERROR response
+  pending, where the page and the engine cancel it, and keeps a request in
+  the done cycle of a flush pending, where the engine takes it into the
+  flush that completes (the page does not say which); no stimulus of the
+  bench falls in those cycles.
+- Memory test flush scenarios: `tb_sys:mbist_flush_stream_host` passes on
+  the tree before the host streamer's flush mend too (the stale commit
+  reaches a FIFO with nothing taken and is ignored, so no pin or record
+  differs); it fails only with the host controller's checker rule and the old
+  streamer, which was shown on a copy outside the tree. The other three fail
+  on the old tree with `a_take_within_level`. The host proof's base case is
+  too short to reach a STREAM take, so the old streamer shows there as
+  UNKNOWN (which `make formal` fails); its counterexample came from a
+  bounded run of depth 60 outside CI.
 - Memory test: the core sees memory test while either memory's test mode is
   high, so a test of the capture memory alone also leaves every program word
   unwritten, and a test of the program memory alone also empties the FIFO
