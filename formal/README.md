@@ -712,7 +712,11 @@ breaks the read rules, which the benches do not drive), `a_fetch_run_word0` (the
 first), `a_fetch_in_outer`, `a_host_no_access_at_run`,
 `a_host_no_write_and_read`, `a_host_run_quiet`, `a_host_run_whole`,
 `a_host_abort_whole`, `a_host_clear_fifo_whole`, `a_spi_byte_after_eight_bits`
-(the partial-byte fault trips `a_spi_no_byte_after_release` first). The
+(the partial-byte fault trips `a_spi_no_byte_after_release` first),
+`a_host_flush_no_rewind` (seen firing only with a stimulus not in the tree: a
+STREAM frame cut inside a record during a forced memory test, on the host
+controller before its flush mend; `a_host_flush_no_commit` fires in demo
+D14). The
 ABORT-on-any-byte fault was run on the proof only (UNKNOWN, `a_abort_whole`):
 no directed case sends the ABORT code as a payload byte.
 
