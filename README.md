@@ -105,11 +105,11 @@ targets are the specification's.
 | random programs matching the model on every cycle, defaults | 2,000 of 2,000 (seeds alpha to delta) | 98% | `make test` |
 | random programs at set A (CONV_CYCLES 8, DAC_FRAME_LEN 20, DAC_DIV 4) and set B (DAC_FRAME_LEN 12, FINE_DIV 5) | 500 of 500 each (seeds echo, foxtrot) | 98% | `make test` |
 | directed cases | 53 of 53 at the defaults; 47 of 47 at set A, 38 of 38 at set B (the others are written for the default timing: `EXCLUDED_AT_SETS` in `tests/run_tests.py`) | all | `make test` |
-| line coverage, every RTL file | 1,719 of 1,732 (99.2%) over every file of `rtl/**/*.f`, companion blocks included; every file at 100% but `elver_mbist_ctrl.sv` (209 of 222, 94.1%) | 90% | `make coverage` |
-| branch coverage, every RTL file | 792 of 805 (98.4%), one exclusion with its reason (`tests/coverage/exclusions.txt`); every file at 100% but `elver_mbist_ctrl.sv` (87 of 99, 87.9%) and `elver_drain_ctrl.sv` (46 of 47) | 90% | `make coverage` |
+| line coverage, every RTL file | 1,722 of 1,735 (99.3%) over every file of `rtl/**/*.f`, companion blocks included; every file at 100% but `elver_mbist_ctrl.sv` (209 of 222, 94.1%) | 90% | `make coverage` |
+| branch coverage, every RTL file | 794 of 807 (98.4%), one exclusion with its reason (`tests/coverage/exclusions.txt`); every file at 100% but `elver_mbist_ctrl.sv` (87 of 99, 87.9%) and `elver_drain_ctrl.sv` (46 of 47) | 90% | `make coverage` |
 | test-plan cover points | 142 of 142 hit: the sequencer's 95 (specification, section 16) and those of the HK monitor, time sync and BIST checkers | all | `make coverage` |
 | formal | 22 of 22 `.sby` pass: eleven k-induction proofs (single OE and break-before-make; reset, ABORT and the external stop request to the safe state; capture FIFO; fetch loop stack and no fetch bubble; host port; HK monitor persistence; time sync load; BIST test ports; drain AHB master; drain control; command-port arbiter) and their eleven cover runs | all | `make formal` |
-| mutants | 29 of 30 killed, one waived with its reason; 13 of 13 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
+| mutants | 29 of 30 killed, one waived with its reason; 14 of 14 fault demos fire their check | survivors: a test, a proof or at most two waivers | `make mutants` |
 | cells | 7,309: 7,306 standard cells (793 flops, 903 hold buffers, 6 antenna cells) and 3 SRAM macros; 12,276 fill and decap cells besides | -- | `make pnr` |
 | cell area | 237,830 um2 (131,389 um2 of it macros), 59.8% of the 1120 x 360 um core (397,902 um2 of rows); die 1160 x 400 um | -- | `make pnr` |
 | setup WNS, slow / fast corner, 20.345 ns; on every port an input or output delay of 20% of the period (4.069 ns) maximum and 0 ns minimum | +7.086 ns / +13.802 ns | >= 0 | `make pnr` |
@@ -179,16 +179,23 @@ memory test flush, all against the C model on every cycle) run in
 
 | run | lint | test | elab | coverage | formal | mutants | total | target |
 |---|---|---|---|---|---|---|---|---|
-| `.ci/run`, 8 cores, clean clone, empty HOME | 8 s | 339 s | 3 s | 363 s | 85 s | 726 s | 25 min 24 s | 30 min |
-| `taskset -c 0,1 .ci/run`, 2 cores, clean clone | 7 s | 1,127 s | 4 s | 1,088 s | 98 s | not measured | over 38 min 44 s before `make mutants` | under 1 hour |
+| `.ci/run`, 8 cores, clean clone, empty HOME | 7 s | 636 s | 3 s | 543 s | 79 s | 1,176 s | 40 min 45 s | 30 min |
+| `taskset -c 0,1 .ci/run`, 2 cores, clean clone, an earlier tree | 7 s | 1,127 s | 4 s | 1,088 s | 98 s | not measured | over 38 min 44 s before `make mutants` | under 1 hour |
 
-The eight-core run is of the landed tree but for this README; the two-core
-run is of the tree before the last change to the demo table (two error
-limits), and was stopped at the start of `make mutants` to free the machine
-for the eight-core run; the six-core `make mutants` of an
-earlier run on the same machine took 980 s, so on two cores it would take
-about three times that, and the whole run about 1 h 25 min: the one-hour
-target is missed (known issues).
+The eight-core run is of the landed tree but for this README and the
+mutation notes' figures (it passed: 109 tests passed, 0 failed; every
+coverage and formal figure above; 29 mutants killed, M02 waived, 14 of 14
+demos); other builds shared the machine during the first seven minutes of
+its `make test`. The eight-core run of the tree before the memory test
+flush scenarios, on another machine, took 25 min 24 s (lint 8 s, test
+339 s, coverage 363 s, formal 85 s, mutants 726 s); this run misses the
+30 minutes (known issues). The two-core run is of
+a tree before the memory BIST demo table's error limits and before the
+memory test flush scenarios and demo D14, and was stopped at the start of
+`make mutants`; the six-core `make mutants` of an earlier run on the same
+machine took 980 s, so on two cores it would take about three times that,
+and the whole run about 1 h 25 min: the one-hour target is missed (known
+issues).
 
 ## Known issues
 
@@ -314,6 +321,11 @@ A line and a reason each. None fails CI.
   (drain engine, HK monitor, time sync, BIST) rather than as one shared
   unit; the unit benches repeat their APB drivers, AHB and clock helpers, and
   the formal harnesses repeat reset and stimulus set-up. Not factored.
+- CI on eight cores took 40 min 45 s in the last run, over the 30 minutes
+  of the target: `make mutants` took 1,176 s (726 s in the run before the
+  memory test flush scenarios and demo D14, on another machine) and
+  `make test` shared the machine with other builds for its first seven
+  minutes. Not reduced yet.
 - CI on two cores takes longer than the hour the target allows: 38 min 44 s
   up to and including `make formal`, and `make mutants` (about 16 minutes on
   six cores) was not measured there (section "CI time"). Most of the time is

@@ -40,12 +40,9 @@ each copy is built at `-O0` with one make job instead of `-O2`: with many
 copies building at once, compile time dominates and the cases run in under
 a second each.
 
-Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 726 s wall):
-baseline passed; 29 mutants killed, M02 waived; all thirteen demos fired
+Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 1,176 s wall):
+baseline passed; 29 mutants killed, M02 waived; all fourteen demos fired
 with their messages; exit status 0.
-D14 came after that run; it was run alone
-(`python3 tests/mutants/run_mutants.py --only D14 --jobs 2`): baseline
-passed, D14 fired with its message, exit status 0.
 
 ## Mutants
 
