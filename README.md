@@ -187,7 +187,7 @@ mutation notes' figures (it passed: 109 tests passed, 0 failed; every
 coverage and formal figure above; 29 mutants killed, M02 waived, 14 of 14
 demos); other builds shared the machine during the first seven minutes of
 its `make test`. The eight-core run of the tree before the memory test
-flush scenarios, on another machine, took 25 min 24 s (lint 8 s, test
+flush scenarios, in an earlier run, took 25 min 24 s (lint 8 s, test
 339 s, coverage 363 s, formal 85 s, mutants 726 s); this run misses the
 30 minutes (known issues). The two-core run is of
 a tree before the memory BIST demo table's error limits and before the
@@ -323,7 +323,7 @@ A line and a reason each. None fails CI.
   the formal harnesses repeat reset and stimulus set-up. Not factored.
 - CI on eight cores took 40 min 45 s in the last run, over the 30 minutes
   of the target: `make mutants` took 1,176 s (726 s in the run before the
-  memory test flush scenarios and demo D14, on another machine) and
+  memory test flush scenarios and demo D14, in an earlier run) and
   `make test` shared the machine with other builds for its first seven
   minutes. Not reduced yet.
 - CI on two cores takes longer than the hour the target allows: 38 min 44 s
