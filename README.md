@@ -179,23 +179,24 @@ memory test flush, all against the C model on every cycle) run in
 
 | run | lint | test | elab | coverage | formal | mutants | total | target |
 |---|---|---|---|---|---|---|---|---|
-| `.ci/run`, 8 cores, clean clone, empty HOME | 7 s | 636 s | 3 s | 543 s | 79 s | 1,176 s | 40 min 45 s | 30 min |
+| `.ci/run`, 8 cores, clean clone, empty HOME | 7 s | 618 s | 4 s | 525 s | 71 s | 1,182 s | 40 min 8 s | 30 min |
 | `taskset -c 0,1 .ci/run`, 2 cores, clean clone, an earlier tree | 7 s | 1,127 s | 4 s | 1,088 s | 98 s | not measured | over 38 min 44 s before `make mutants` | under 1 hour |
 
-The eight-core run is of the landed tree but for this README and the
-mutation notes' figures (it passed: 109 tests passed, 0 failed; every
-coverage and formal figure above; 29 mutants killed, M02 waived, 14 of 14
-demos); other builds shared the machine during the first seven minutes of
-its `make test`. The eight-core run of the tree before the memory test
-flush scenarios, in an earlier run, took 25 min 24 s (lint 8 s, test
-339 s, coverage 363 s, formal 85 s, mutants 726 s); this run misses the
-30 minutes (known issues). The two-core run is of
-a tree before the memory BIST demo table's error limits and before the
-memory test flush scenarios and demo D14, and was stopped at the start of
-`make mutants`; the six-core `make mutants` of an earlier run on the same
-machine took 980 s, so on two cores it would take about three times that,
-and the whole run about 1 h 25 min: the one-hour target is missed (known
-issues).
+The eight-core run is of the landed tree but for this README's CI figures
+(it passed: 109 tests passed, 0 failed; every coverage and formal figure
+above; 29 mutants killed, M02 waived, 14 of 14 demos), with nothing else
+running on the machine but two Verilator conversions of under a minute; a
+run of the same tree but for the README just before it, which shared the
+machine with other builds for its first seven minutes, took 40 min 45 s.
+An earlier eight-core run, of the tree before the memory test flush
+scenarios and demo D14, took 25 min 24 s (lint 8 s, test 339 s, coverage
+363 s, formal 85 s, mutants 726 s); this run misses the 30 minutes (known
+issues). The two-core run is of an earlier tree, before a change to the
+demo table's error limits and before the memory test flush scenarios and
+demo D14, and was stopped at the start of `make mutants`; the six-core
+`make mutants` of an earlier run on the same machine took 980 s, so on two
+cores it would take about three times that, and the whole run about 1 h 25
+min: the one-hour target is missed (known issues).
 
 ## Known issues
 
@@ -321,11 +322,15 @@ A line and a reason each. None fails CI.
   (drain engine, HK monitor, time sync, BIST) rather than as one shared
   unit; the unit benches repeat their APB drivers, AHB and clock helpers, and
   the formal harnesses repeat reset and stimulus set-up. Not factored.
-- CI on eight cores took 40 min 45 s in the last run, over the 30 minutes
-  of the target: `make mutants` took 1,176 s (726 s in the run before the
-  memory test flush scenarios and demo D14, in an earlier run) and
-  `make test` shared the machine with other builds for its first seven
-  minutes. Not reduced yet.
+- CI on eight cores took 40 min 8 s in the last run, over the 30 minutes
+  of the target (25 min 24 s in an earlier run, before the memory test flush
+  scenarios and demo D14). Most of it is the system bench's build, in
+  `make test`, `make coverage` and the mutant copies that run `tb_sys`: 503 s
+  in `make test`, 439 s of it the C++ compile of one coroutine of about
+  85,000 lines into which Verilator inlines every scenario task (the flush
+  scenarios grew its file from 3.95 MB to 5.76 MB). Verilator refuses a
+  dispatch task kept out of line (it reads the bench's variables); running
+  each scenario group from its own process would split it. Not done yet.
 - CI on two cores takes longer than the hour the target allows: 38 min 44 s
   up to and including `make formal`, and `make mutants` (about 16 minutes on
   six cores) was not measured there (section "CI time"). Most of the time is
