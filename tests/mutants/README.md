@@ -40,7 +40,7 @@ each copy is built at `-O0` with one make job instead of `-O2`: with many
 copies building at once, compile time dominates and the cases run in under
 a second each.
 
-Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 1,176 s wall):
+Last run (`make mutants` in `.ci/run`, 8 cores, clean clone: 1,182 s wall):
 baseline passed; 29 mutants killed, M02 waived; all fourteen demos fired
 with their messages; exit status 0.
 
