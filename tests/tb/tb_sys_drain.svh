@@ -24,12 +24,11 @@ localparam logic [31:0] CTRL_ERR_CLR = 32'h8;
 localparam logic [31:0] RING_BASE = 32'h0040_0000;
 
 
-// Host streaming: one frame of count records; the valid ones are kept.
+// Host streaming: the valid records of a frame are kept; every other one
+// must be all zero.
 logic [35:0] host_records[$];
 int unsigned host_zero_records = 0;
-task automatic stream(int unsigned count);
-  logic [39:0] recs[$];
-  spi.stream(count, recs);
+task automatic keep_streamed(input logic [39:0] recs[$]);
   foreach (recs[r]) begin
     if (recs[r][35]) host_records.push_back({recs[r][39:36], recs[r][31:0]});
     else begin
@@ -38,6 +37,13 @@ task automatic stream(int unsigned count);
         fail($sformatf("streamed record %h without VALID is not all zero", recs[r]));
     end
   end
+endtask
+
+// One frame of count records.
+task automatic stream(int unsigned count);
+  logic [39:0] recs[$];
+  spi.stream(count, recs);
+  keep_streamed(recs);
 endtask
 
 // -------------------------------------------- ring read by software

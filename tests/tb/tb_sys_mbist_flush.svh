@@ -83,8 +83,8 @@ task automatic mf_setup(input bit drain_owner);
   apb_write(REG_RING_BASE, MF_RING_BASE);
   apb_write(REG_RING_SIZE, 32'(MF_RING_SLOTS));
   apb_write(REG_IDLE_TIME, MF_IDLE_TIME);
-  apb_write(REG_CTRL, drain_owner ? (CTRL_EN | CTRL_OWNER) : CTRL_EN);
   apb_write(MB_BASE + 16'(MB_CFG), MF_BIST_CFG);
+  // CTRL: EN, and OWNER with drain_owner.
   mf_set_owner(drain_owner);
   if (drain_owner) mf_drain_view();
   else mf_host_view();
@@ -120,12 +120,8 @@ task automatic mf_stream(input int unsigned count, output logic [39:0] recs[$]);
       rec = {rec[31:0], rx[MF_STREAM_HEAD+MF_RECORD_BYTES*r+k]};
     end
     recs.push_back(rec);
-    if (rec[35]) host_records.push_back({rec[39:36], rec[31:0]});
-    else begin
-      host_zero_records++;
-      if (rec != '0) fail($sformatf("streamed record %h without VALID is not all zero", rec));
-    end
   end
+  keep_streamed(recs);
 endtask
 
 // Records of the current host frame whose first byte has been loaded
