@@ -185,8 +185,8 @@ memory test flush, all against the C model on every cycle) run in
 The eight-core run is of the landed tree but for this README's CI figures
 and a later bench change with no new check (the system bench's drain and
 flush groups share one task for the streamed records; after it the 34
-`tb_sys` scenarios were built and run again and passed) (it passed: 109 tests passed, 0 failed; every coverage and formal figure
-above; 29 mutants killed, M02 waived, 14 of 14 demos), with nothing else
+`tb_sys` scenarios were built and run again and passed). The run passed: 109 tests passed, 0 failed; every coverage and formal figure
+above; 29 mutants killed, M02 waived, 14 of 14 demos, with nothing else
 running on the machine but two Verilator conversions of under a minute; a
 run of the same tree but for the README just before it, which shared the
 machine with other builds for its first seven minutes, took 40 min 45 s.
